@@ -1,0 +1,290 @@
+Bronzite-IBDFE microarchitecture
+================================
+
+The central build is eight units around a pass pipeline. Antenna data and
+channel estimates enter at the front, the solver, the transforms and the
+demapper form a loop that every pass goes round once, and LLRs leave through a
+FIFO. The distributed build swaps the front end for the combiner and keeps
+everything from the G and z buffers onwards.
+
+::
+
+   s_ant --> [bz_mf] --z--> [bz_seq: z x4, xbar x2, sbar x3, contexts x4]
+                ^ H^H             | z, xbar, L        ^ xbar     ^ sbar, rho
+   s_chn --> [bz_chan] --G--> [bz_solver] --e--> [bz_xform IDFT] --> [bz_demap] --> m_llr
+                                                 [bz_xform DFT ] <-- soft symbols
+   APB <--> [bz_ctrl: registers, descriptor queue, counters, irq]
+
+Every unit is clocked by ``clk`` and reset by the synchronized internal reset
+``rst_n`` (active low, asynchronous assert). Signals are named after the unit
+that drives them: ``ctrl_``, ``chan_``, ``mf_``, ``seq_``, ``sol_``, ``xf_``,
+``dm_``, ``comb_``. Widths and field positions are the localparams of
+``rtl/include/bz_defs.vh``. A pulse is high for one cycle per event.
+
+Common modules
+--------------
+
+=================== ===============================================================
+Module              Use
+=================== ===============================================================
+bz_rst_sync         two-flop release synchronizer of ``rst_n``
+bz_ram_sp           one-port RAM, one access per cycle, read data one cycle later
+bz_ram_dp           one write port and one read port (register file macros)
+bz_fifo             flop FIFO with valid/ready on both sides
+bz_recip            pipelined F18 reciprocal of the design specification
+=================== ===============================================================
+
+``bz_recip`` has ports ``clk``, ``rst_n``, ``rcp_in_valid``, ``rcp_in_m[16:0]``,
+``rcp_in_e[7:0]``, ``rcp_out_valid``, ``rcp_out_m[16:0]``, ``rcp_out_e[7:0]``,
+takes one operand per cycle and has a fixed latency ``BZ_RECIP_LAT`` (in
+``bz_recip``'s own header ``rtl/common/bz_recip.vh``). The solver and the
+sequencer both use it.
+
+Descriptor queue and cursors
+----------------------------
+
+``bz_ctrl`` holds four descriptor entries in a ring with a tail and three
+cursors: loader, ingress and retire (retire <= ingress <= loader <= tail). The
+loader cursor's entry goes to the channel unit, the ingress cursor's entry to
+the matched filter. When the loader finishes an entry it reports whether the
+slot was erased and which H^H plane and G buffer it took, and the control unit
+stores these in the entry for the ingress.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+ctrl_ld_valid                 1      the loader cursor points at a queued entry
+ctrl_ld_desc                  62     its descriptor, with its slot tag
+chan_ld_done                  1      pulse: the loader is done with the entry
+chan_ld_erased                1      with chan_ld_done: the slot is erased
+chan_ld_plane                 1      with chan_ld_done: H^H plane used
+chan_ld_gbuf                  2      with chan_ld_done: G buffer used
+ctrl_in_valid                 1      the ingress entry exists and is loaded
+ctrl_in_desc                  62     its descriptor
+ctrl_in_erased                1
+ctrl_in_plane                 1
+ctrl_in_gbuf                  2
+mf_in_done                    1      pulse: the slot's last block has left the
+                                     matched filter (the ingress cursor advances)
+seq_rt_done                   1      pulse: the oldest slot retires
+============================= ====== ==============================================
+
+Status and events into ``bz_ctrl``:
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+seq_st_valid                  1      pulse: a non-erased block finished
+seq_st_tag, seq_st_blk        4, 4   its tags
+seq_st_gamma                  8x18   Gm per user, user u at [18u+17:18u]
+seq_st_rho                    8x16   rho per user
+chan_ev_chan_err              1      pulse: ERR_CHAN + 1
+mf_ev_ant_err                 1      pulse: ERR_ANT + 1
+sol_ev_pivot                  8      pulse per user: PIVOT + 1
+dm_ev_sat                     8x4    per user, 0 to 8 saturated LLRs this cycle
+comb_ev_late, comb_ev_frame   4, 4   per radio unit (distributed build)
+ctrl_late_timeout             16     LATE_TIMEOUT register
+============================= ====== ==============================================
+
+Channel unit and matched filter
+-------------------------------
+
+``bz_chan`` holds two H^H planes of eight one-port banks (2,048 x 192) and
+three G buffers (256 words of ``BZ_G_W`` bits) with separate exponent arrays.
+The release pulses below free a plane or a G buffer for the loader.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+mf_h_rd_en, mf_h_rd_plane     1, 1   H^H read of all eight banks
+mf_h_rd_addr                  11     word k*8+g
+chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
+                                     antenna a at [24a+23:24a] as {Q12, I12}
+mf_gexp_rd_en                 1      exponent read
+mf_gexp_rd_buf, mf_gexp_rd_addr 2, 8
+chan_gexp_rd_data             4      next cycle
+mf_plane_release              1      pulse: last block of a slot left the MF
+mf_plane_release_idx          1
+seq_g_rd_en                   1      G read for the solver
+seq_g_rd_buf, seq_g_rd_addr   2, 8
+chan_g_rd_data                1156   next cycle, straight into the solver
+seq_gbuf_release              1      pulse: last pass of a slot left the solver
+seq_gbuf_release_idx          2
+============================= ====== ==============================================
+
+The G word holds ``gd[u]`` at ``[18u+17:18u]``, off-diagonal ``o`` at
+``144 + 36o + 35 .. 144 + 36o`` as ``{Im, Re}``, and ``s`` at the top four bits.
+The normalize-and-write path (``bz_chan_norm``) takes 36 exact entries of one
+subcarrier and the user mask, and is shared by the distributed build.
+
+``bz_mf`` claims a z buffer from the sequencer for each block that is not
+erased, writes ``zm`` per subcarrier and hands the block's context over when
+the last subcarrier is written.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+seq_zb_free, seq_zb_idx       1, 2   a z buffer is free, and which
+mf_zb_take                    1      pulse: the MF takes seq_zb_idx
+mf_z_wr_en, mf_z_wr_buf       1, 2   z write
+mf_z_wr_addr                  8      natural k
+mf_z_wr_data                  288    user u at [36u+35:36u] as {Im18, Re18}
+seq_blk_ready                 1      the sequencer can take a block context
+mf_blk_valid                  1      pulse: a block is complete (or erased)
+mf_blk_ctx                    71     block context (BZ_C_* fields)
+mf_blk_zbuf                   2      its z buffer (don't care when erased)
+============================= ====== ==============================================
+
+Pass pipeline
+-------------
+
+Every sample of a pass carries the pass tag ``pt`` (BZ_PT_*: handle, N code,
+final, pass 1, erase). The handle names one of four block contexts in the
+sequencer.
+
+Solver input, one subcarrier at most every 4 cycles. ``seq_g_rd_en`` is
+asserted one cycle before ``seq_sol_valid`` so that ``chan_g_rd_data`` is
+valid with it.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+seq_sol_valid                 1      one subcarrier
+seq_sol_z                     288    zm
+seq_sol_xb                    288    xbar, Q3.14, ignored in pass 1
+seq_sol_lu                    8x24   Lu per user
+seq_sol_mask                  8      user mask
+seq_sol_pt                    7      pass tag
+seq_sol_first, seq_sol_last   1, 1   first and last subcarrier of the pass
+============================= ====== ==============================================
+
+Solver output to the transform engine, in the same order, after a fixed
+latency of at most 160 cycles:
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+sol_e_valid                   1      corrections of one subcarrier
+sol_e_data                    288    e per user, Q3.14 {Im, Re}
+sol_e_pt                      7
+sol_e_first, sol_e_last       1, 1
+sol_t_valid                   1      pulse with the pass's last e
+sol_t_pt                      7
+sol_t_sum                     8x26   T per user
+============================= ====== ==============================================
+
+The IDFT input buffer holds ``BZ_IDFT_FIFO_DEPTH`` (64) subcarriers.
+``xf_idft_pop`` pulses for each subcarrier that leaves it. The sequencer never
+has more than 64 subcarriers issued and not popped, so the solver never stalls.
+
+IDFT output to the demapper, two samples per cycle. Cycle ``4n + c`` of a
+frame carries time ``n`` of users ``2c`` (lane 0) and ``2c + 1`` (lane 1). The
+IDFT advances only while ``dm_i_ready`` is high.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+xf_i_valid                    1
+dm_i_ready                    1
+xf_i_data                     2x36   lane l at [36l+35:36l]
+xf_i_n, xf_i_c                8, 2   time index and user pair
+xf_i_pt                       7
+xf_i_first, xf_i_last         1, 1   first and last cycle of the frame
+============================= ====== ==============================================
+
+Demapper output to the DFT, same layout, non-final passes only. The DFT never
+refuses a sample.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+dm_d_valid                    1
+dm_d_data                     2x36   dft_in of users 2c and 2c+1
+dm_d_n, dm_d_c                8, 2
+dm_d_pt                       7
+dm_d_first, dm_d_last         1, 1
+============================= ====== ==============================================
+
+DFT output into the block's xbar buffer, one subcarrier per write, at most one
+write every 4 cycles, in bit-reversed order of ``k``:
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+xf_xb_wr_en                   1
+xf_xb_hdl                     2
+xf_xb_addr                    8      natural k
+xf_xb_wr_data                 288    xbar per user, Q3.14
+xf_xb_last                    1      last subcarrier of the frame
+============================= ====== ==============================================
+
+A frame's outputs drain at full rate after its last input whether or not
+another frame follows. The next frame may start at any time. Only a change of N
+may insert a drain gap.
+
+Demapper and sequencer
+----------------------
+
+The sequencer keeps the per-user scalars of each context and exports them on
+flat buses indexed by handle ``h`` and user ``u``:
+
+============================= ========= ==========================================
+Signal                        Width     Meaning
+============================= ========= ==========================================
+seq_ctx_rdy                   4         scalars of handle h valid for its pass
+seq_ctx_ig                    4x8x25    IG, F18 {e[7:0], m[16:0]}, index 8h+u
+seq_ctx_b                     4x8x25    B, F18
+seq_ctx_mod                   4x16      modulation codes
+seq_ctx_mask                  4x8       user mask
+seq_ctx_tag, seq_ctx_blk      4x4, 4x4  slot tag and block index
+============================= ========= ==========================================
+
+The demapper holds the first sample of a frame until ``seq_ctx_rdy`` of its
+handle is high.
+
+sbar buffers have two banks of four-sample words. Bank ``b`` word ``n`` holds
+users ``b, b+2, b+4, b+6`` at time ``n``. A bank sees at most one access per
+cycle.
+
+============================= ====== ==============================================
+Signal                        Width  Meaning
+============================= ====== ==============================================
+dm_sb_rd_en, dm_sb_rd_hdl     1, 2   read of the handle's sbar buffer
+dm_sb_rd_bank, dm_sb_rd_addr  1, 8
+seq_sb_rd_data                144    next cycle, four samples, user b+2i at
+                                     [36i+35:36i]
+dm_sb_wr_en, dm_sb_wr_hdl     1, 2   write-back of soft symbols
+dm_sb_wr_bank, dm_sb_wr_addr  1, 8
+dm_sb_wr_data                 144
+dm_rho_valid, dm_rho_hdl      1, 2   pulse at the end of a non-final pass
+dm_rho                        8x16   rho per user
+dm_pass_done, dm_pass_hdl     1, 2   pulse: the pass has left the demapper and,
+                                     if final, all its LLRs are in the FIFO
+dm_pass_final                 1
+============================= ====== ==============================================
+
+Sequencer
+---------
+
+The sequencer gives each new block a context from a ring of four and issues
+passes. Pass 1 of a block needs a free iteration slot (X or Y, each with its
+xbar buffer) and a free sbar buffer. A later pass issues when the block's
+scalars are computed and the DFT has written at least one subcarrier more than
+the solver has read, and it stays behind the DFT's write pointer. A final pass
+issues only after every older block's final pass. The solver-side state (z
+buffer, iteration slot) is freed when the final pass leaves the solver. The
+context and sbar buffer are freed at ``dm_pass_done`` of the final pass, and a
+slot retires when its last block is freed.
+
+The scalars follow the design specification's per-pass scalars: ``Lu`` for the
+next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
+``sol_t_sum`` and the pass's own ``rho``.
+
+Top level
+---------
+
+``bz_central_top`` contains ``bz_rst_sync``, ``bz_ctrl``, ``bz_chan``,
+``bz_mf``, ``bz_seq``, ``bz_solver``, ``bz_xform`` and ``bz_demap``, connected
+by name through the signals above. ``bz_distributed_top`` replaces ``bz_chan``
+and ``bz_mf`` by ``bz_comb``, ``bz_chan_norm`` with the G buffers and the z
+scaling path.
