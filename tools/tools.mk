@@ -1,0 +1,21 @@
+# Commands of the proprietary tools, kept here so that the rest of the project
+# names only the step (simulation, synthesis, layout, equivalence).
+
+# Simulator: compiles and runs in one call, exits 1 on $error or a failed assertion
+SIM ?= poppy
+SIM_RUN = $(SIM) sim
+SIM_SEED_OPT = --seed
+SIM_TOP_OPT = --top
+SIM_RANDOM_INIT_OPT = --two-state=random:
+SIM_LINT = $(SIM) sim --lint-only
+
+# sim_cmd(file list, top, seed, extra options)
+sim_cmd = $(SIM_RUN) +incdir+rtl/include -f $(1) $(SIM_TOP_OPT) $(2) $(SIM_SEED_OPT) $(3) $(4)
+
+# Synthesis
+SYNTH ?= gatesyn
+SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches
+
+# Place and route, equivalence
+PNR ?= laypnr
+EQUIV ?= eqcheck
