@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs applied to copies)."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r">=", ">"),
+    (r"(?<![<>=-])>(?![>=])", ">="),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"- 1'b1", "+ 1'b1"),
+    (r"(?<![+\-*/<>=!&|^~(\s])\s\+\s", " - "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"~", ""),
+    (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|cnt|ptr|done|last|first|erase|credit|tag|"
+    r"full|empty|busy|free|issue|level|retire|cursor|take|push|pop"
+)
+
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|wire\b|reg\b|localparam|parameter|module|"
+    r"endmodule|`|\.|begin|end|else\s*$|always|case|endcase|default)"
+)
+
+
+def rtl_files():
+    found = []
+    for unit in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        folder = os.path.join(ROOT, "rtl", unit)
+        if unit in ("include", "common") or not os.path.isdir(folder):
+            continue
+        for name in sorted(os.listdir(folder)):
+            path = os.path.join(folder, name)
+            if not name.endswith(".v"):
+                continue
+            with open(path) as handle:
+                head = handle.readline()
+            if "generated" in head.lower():
+                continue
+            found.append((unit, os.path.relpath(path, ROOT)))
+    return found
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[: match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def candidates():
+    rows = []
+    for unit, path in rtl_files():
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                text = text.rstrip("\n")
+                if not text.strip() or SKIP.match(text):
+                    continue
+                new = mutate(text)
+                if new is None or new == text:
+                    continue
+                kind = "control" if (unit in ("ctrl", "seq") or CONTROL_WORDS.search(text)) else "data"
+                rows.append((unit, kind, path, number, text, new))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in source.stdout.split("\n") if line]
+
+
+def draw(args):
+    existing = load()
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
+    keys = [f"{index}" for index in range(len(pool))]
+    control = [key for key in keys if pool[int(key)][1] == "control"]
+    data = [key for key in keys if pool[int(key)][1] == "data"]
+    half = args.count // 2
+    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    rows = list(existing)
+    for key in picked:
+        unit, kind, path, number, text, new = pool[int(key)]
+        rows.append(
+            {
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "kind": kind,
+                "file": path,
+                "line": str(number),
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": args.test.get(unit, "test-top"),
+            }
+        )
+        next_id += 1
+    save(rows)
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def save(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    os.makedirs(dest)
+    for name in ("rtl", "dv", "tools", "scripts", "Makefile"):
+        source = os.path.join(ROOT, name)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(dest, name), ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, dest)
+
+
+def apply(row, dest):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row, timeout):
+    dest = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(dest)
+    if not apply(row, dest):
+        return "gone", "line changed since the draw"
+    build = subprocess.run(
+        ["make", "-s", "lint-central"], cwd=dest, capture_output=True, text=True
+    )
+    if build.returncode != 0:
+        return "no-build", build.stdout[-400:] + build.stderr[-400:]
+    try:
+        test = subprocess.run(
+            ["make", "-s"] + shlex.split(row["test"]), cwd=dest, capture_output=True, text=True, timeout=timeout
+        )
+    except subprocess.TimeoutExpired:
+        return "timeout", "wall-clock limit, not a kill"
+    if test.returncode != 0:
+        return "killed", ""
+    return "survived", ""
+
+
+def run(args):
+    rows = [row for row in load() if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    killed = 0
+    other = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+    for row, (verdict, detail) in zip(rows, results):
+        print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {verdict} {detail}".rstrip())
+        if verdict == "killed":
+            killed += 1
+        else:
+            other += 1
+    print(f"{killed} passed, {other} failed")
+    return 0 if other == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("--test", type=lambda text: dict(item.split("=") for item in text.split(",")), default={})
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="+", required=True)
+    run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
