@@ -6,13 +6,34 @@ BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
 
-CENTRAL_F := rtl/central.f
-DISTRIBUTED_F := rtl/distributed.f
+BUILDS := central
+ifneq ($(wildcard rtl/top/bz_distributed_top.v),)
+BUILDS += distributed
+endif
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
+# Lint: Verilator and slang on each shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$*.f --top-module bz_$*_top
+	$(SLANG) -q -Irtl/include -f rtl/$*.f --top bz_$*_top
+
+# Elaboration: the synthesis reader refuses latches, loops, undriven and
+# multiply driven nets
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
+
+# Self-checking tests: model, unit testbenches, top level
+TEST_TARGETS := test-model test-solver test-xform test-top
+test: $(TEST_TARGETS)
+
+-include dv/model/model.mk
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
 

@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common/files.f
+-f rtl/ctrl/files.f
+-f rtl/chan/files.f
+-f rtl/mf/files.f
+-f rtl/seq/files.f
+-f rtl/solver/files.f
+-f rtl/xform/files.f
+-f rtl/demap/files.f
+rtl/top/bz_central_top.v
