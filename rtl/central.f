@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 -f rtl/common/files.f
 -f rtl/ctrl/files.f
 -f rtl/chan/files.f
