@@ -15,7 +15,8 @@ module bz_fifo #(
     output wire [  ADDR_W:0] fifo_level
 );
 
-  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+  // Storage rounded up to a power of two so every pointer value reads a real word
+  reg [WIDTH-1:0] mem_q[0:(1<<ADDR_W)-1];
   reg [ADDR_W-1:0] wr_ptr_q;
   reg [ADDR_W-1:0] rd_ptr_q;
   reg [ADDR_W:0] count_q;
