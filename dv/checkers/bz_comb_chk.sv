@@ -1,0 +1,247 @@
+// Assertions on the combiner's streams, cursors, z buffers and handover
+module bz_comb_chk (
+    clk,
+    rst_n,
+    s_ru_tvalid,
+    s_ru_tready,
+    ctrl_ld_valid,
+    ctrl_ld_desc,
+    comb_ld_done,
+    ctrl_in_valid,
+    ctrl_in_desc,
+    ctrl_in_erased,
+    ctrl_in_plane,
+    ctrl_in_gbuf,
+    comb_in_done,
+    comb_ev_late,
+    comb_ev_frame,
+    comb_norm_valid,
+    comb_norm_gbuf,
+    comb_gexp_rd_en,
+    comb_gexp_rd_buf,
+    seq_zb_free,
+    seq_zb_idx,
+    comb_zb_take,
+    comb_z_wr_en,
+    comb_z_wr_buf,
+    comb_z_wr_addr,
+    seq_blk_ready,
+    comb_blk_valid,
+    comb_blk_ctx,
+    comb_blk_zbuf,
+    lane_pop,
+    ld_state,
+    ld_tag,
+    ld_claim,
+    gbuf_ptr,
+    gbuf_busy,
+    norm_pend,
+    spare_valid,
+    spare_idx,
+    ctx_push,
+    ctx_push_ready
+);
+
+  `include "bz_defs.vh"
+  `include "bz_comb.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [BZ_NRU-1:0] s_ru_tvalid;
+  input logic [BZ_NRU-1:0] s_ru_tready;
+  input logic ctrl_ld_valid;
+  input logic [BZ_DESC_W-1:0] ctrl_ld_desc;
+  input logic comb_ld_done;
+  input logic ctrl_in_valid;
+  input logic [BZ_DESC_W-1:0] ctrl_in_desc;
+  input logic ctrl_in_erased;
+  input logic ctrl_in_plane;
+  input logic [COMB_GBUF_W-1:0] ctrl_in_gbuf;
+  input logic comb_in_done;
+  input logic [BZ_NRU-1:0] comb_ev_late;
+  input logic [BZ_NRU-1:0] comb_ev_frame;
+  input logic comb_norm_valid;
+  input logic [COMB_GBUF_W-1:0] comb_norm_gbuf;
+  input logic comb_gexp_rd_en;
+  input logic [COMB_GBUF_W-1:0] comb_gexp_rd_buf;
+  input logic seq_zb_free;
+  input logic [COMB_ZBUF_W-1:0] seq_zb_idx;
+  input logic comb_zb_take;
+  input logic comb_z_wr_en;
+  input logic [COMB_ZBUF_W-1:0] comb_z_wr_buf;
+  input logic [COMB_K_W-1:0] comb_z_wr_addr;
+  input logic seq_blk_ready;
+  input logic comb_blk_valid;
+  input logic [BZ_BCTX_W-1:0] comb_blk_ctx;
+  input logic [COMB_ZBUF_W-1:0] comb_blk_zbuf;
+  input logic [BZ_NRU-1:0] lane_pop;
+  input logic [1:0] ld_state;
+  input logic [BZ_TAG_W-1:0] ld_tag;
+  input logic ld_claim;
+  input logic [COMB_GBUF_W-1:0] gbuf_ptr;
+  input logic [BZ_NGBUF-1:0] gbuf_busy;
+  input logic [COMB_PEND_W-1:0] norm_pend;
+  input logic spare_valid;
+  input logic [COMB_ZBUF_W-1:0] spare_idx;
+  input logic ctx_push;
+  input logic ctx_push_ready;
+
+  logic [BZ_NZBUF-1:0] owned_q;
+  logic [BZ_BLK_W-1:0] next_blk_q;
+  logic [COMB_K_W:0] n_cur;
+  logic ctx_last;
+  logic ctx_erase;
+  logic [BZ_BLK_W-1:0] ctx_blk;
+
+  assign n_cur = (COMB_K_W + 1)'(64) << ctrl_in_desc[BZ_D_NCODE_LSB+:2];
+  assign ctx_last = comb_blk_ctx[BZ_C_LAST_BIT];
+  assign ctx_erase = comb_blk_ctx[BZ_C_ERASE_BIT];
+  assign ctx_blk = comb_blk_ctx[BZ_C_BLK_LSB+:BZ_BLK_W];
+
+  // z buffers held by the combiner: taken, then handed over with a block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      next_blk_q <= '0;
+    end else begin
+      if (comb_blk_valid && !ctx_erase) begin
+        owned_q[comb_blk_zbuf] <= 1'b0;
+      end
+      if (comb_zb_take) begin
+        owned_q[seq_zb_idx] <= 1'b1;
+      end
+      if (comb_blk_valid) begin
+        next_blk_q <= ctx_last ? '0 : ctx_blk + 1'b1;
+      end
+    end
+  end
+
+  // Streams
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> s_ru_tready == '0);
+
+  a_lockstep_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_pop == '0 || lane_pop == '1);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_ru_tready,
+        comb_ld_done,
+        comb_in_done,
+        comb_ev_late,
+        comb_ev_frame,
+        comb_norm_valid,
+        comb_gexp_rd_en,
+        comb_zb_take,
+        comb_z_wr_en,
+        comb_blk_valid
+      }
+  ));
+
+  // Loader
+  a_ld_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_state != COMB_LD_IDLE |-> ctrl_ld_valid && ld_tag == ctrl_ld_desc[BZ_D_TAG_LSB+:BZ_TAG_W]);
+
+  a_ld_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_claim |-> !gbuf_busy[gbuf_ptr]);
+
+  a_ld_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_ld_done |-> ctrl_ld_valid && norm_pend == '0);
+
+  a_norm_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_norm_valid |-> ld_state != COMB_LD_IDLE && gbuf_busy[comb_norm_gbuf]);
+
+  a_gexp_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_gexp_rd_en |-> ctrl_in_valid && !ctrl_in_erased && comb_gexp_rd_buf == ctrl_in_gbuf);
+
+  // z buffers
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_zb_take |-> seq_zb_free && !owned_q[seq_zb_idx] && !spare_valid);
+
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_z_wr_en |-> owned_q[comb_z_wr_buf] && {1'b0, comb_z_wr_addr} < n_cur);
+
+  a_spare_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> owned_q[spare_idx]);
+
+  a_handover_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_blk_valid && !ctx_erase |-> owned_q[comb_blk_zbuf]);
+
+  // Handover
+  a_ctx_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_push |-> ctx_push_ready);
+
+  a_handover_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_blk_valid |-> seq_blk_ready);
+
+  a_handover_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_blk_valid |=> !comb_blk_valid);
+
+  a_handover_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_blk_valid |-> ctrl_in_valid && comb_blk_ctx[BZ_C_DESC_LSB+:BZ_DESC_W] == ctrl_in_desc &&
+      comb_blk_ctx[BZ_C_PLANE_BIT] == ctrl_in_plane &&
+      comb_blk_ctx[BZ_C_GBUF_LSB+:COMB_GBUF_W] == ctrl_in_gbuf && (ctx_erase || !ctrl_in_erased));
+
+  a_handover_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comb_blk_valid |-> ctx_blk == next_blk_q &&
+      ctx_last == (ctx_blk == ctrl_in_desc[BZ_D_NBLK_LSB+:BZ_BLK_W] - 1'b1));
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_in_done |-> $past(
+      comb_blk_valid && ctx_last
+  ) && ctrl_in_valid);
+
+endmodule
+
+bind bz_comb bz_comb_chk u_bz_comb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_ru_tvalid(s_ru_tvalid),
+    .s_ru_tready(s_ru_tready),
+    .ctrl_ld_valid(ctrl_ld_valid),
+    .ctrl_ld_desc(ctrl_ld_desc),
+    .comb_ld_done(comb_ld_done),
+    .ctrl_in_valid(ctrl_in_valid),
+    .ctrl_in_desc(ctrl_in_desc),
+    .ctrl_in_erased(ctrl_in_erased),
+    .ctrl_in_plane(ctrl_in_plane),
+    .ctrl_in_gbuf(ctrl_in_gbuf),
+    .comb_in_done(comb_in_done),
+    .comb_ev_late(comb_ev_late),
+    .comb_ev_frame(comb_ev_frame),
+    .comb_norm_valid(comb_norm_valid),
+    .comb_norm_gbuf(comb_norm_gbuf),
+    .comb_gexp_rd_en(comb_gexp_rd_en),
+    .comb_gexp_rd_buf(comb_gexp_rd_buf),
+    .seq_zb_free(seq_zb_free),
+    .seq_zb_idx(seq_zb_idx),
+    .comb_zb_take(comb_zb_take),
+    .comb_z_wr_en(comb_z_wr_en),
+    .comb_z_wr_buf(comb_z_wr_buf),
+    .comb_z_wr_addr(comb_z_wr_addr),
+    .seq_blk_ready(seq_blk_ready),
+    .comb_blk_valid(comb_blk_valid),
+    .comb_blk_ctx(comb_blk_ctx),
+    .comb_blk_zbuf(comb_blk_zbuf),
+    .lane_pop(comb_lane_pop),
+    .ld_state(comb_ld_state_q),
+    .ld_tag(comb_ld_tag_q),
+    .ld_claim(comb_ld_claim),
+    .gbuf_ptr(comb_gbuf_ptr_q),
+    .gbuf_busy(comb_gbuf_busy_q),
+    .norm_pend(comb_norm_pend_q),
+    .spare_valid(comb_spare_valid_q),
+    .spare_idx(comb_spare_idx_q),
+    .ctx_push(comb_close_z),
+    .ctx_push_ready(comb_ctxq_in_ready)
+);

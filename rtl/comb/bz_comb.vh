@@ -1,0 +1,49 @@
+// Combiner local widths and state encodings
+
+// verilator lint_off UNUSEDPARAM
+
+// Skew FIFO per radio unit
+localparam integer COMB_BEAT_W = BZ_RU_W + 1;
+localparam integer COMB_FIFO_DEPTH = 8;
+localparam integer COMB_FIFO_AW = 3;
+
+// Frame header and payload
+localparam integer COMB_KIND_W = 2;
+localparam integer COMB_VAL_W = 16;
+localparam integer COMB_NVAL = 4;
+localparam integer COMB_HALF_W = COMB_VAL_W + 1;
+localparam integer COMB_SUM_W = COMB_VAL_W + 2;
+localparam integer COMB_WIDE_W = COMB_SUM_W + 31;
+localparam integer COMB_ZHALF_W = BZ_MANT_W + 1;
+localparam integer COMB_ZWIDE_W = BZ_MANT_W + 32;
+localparam integer COMB_J_W = 5;
+localparam integer COMB_K_W = 8;
+localparam [COMB_J_W-1:0] COMB_G_JLAST = 5'd17;
+localparam [COMB_J_W-1:0] COMB_Z_JLAST = 5'd3;
+localparam integer COMB_NDIAG_BEATS = BZ_NUSR / 2;
+
+// Cursors and buffers
+localparam integer COMB_GBUF_W = 2;
+localparam [COMB_GBUF_W-1:0] COMB_GBUF_LAST = 2'd2;
+localparam integer COMB_ZBUF_W = 2;
+localparam integer COMB_PEND_W = 3;
+
+localparam [1:0] COMB_LD_IDLE = 2'd0;
+localparam [1:0] COMB_LD_OPEN = 2'd1;
+localparam [1:0] COMB_LD_DRAIN = 2'd2;
+
+localparam [1:0] COMB_IN_SLOT = 2'd0;
+localparam [1:0] COMB_IN_OPEN = 2'd1;
+localparam [1:0] COMB_IN_CLOSE = 2'd2;
+
+// Lockstep alignment
+localparam [1:0] COMB_AL_IDLE = 2'd0;
+localparam [1:0] COMB_AL_WAIT = 2'd1;
+localparam [1:0] COMB_AL_PAY = 2'd2;
+
+// Block contexts waiting for the sequencer
+localparam integer COMB_CTXQ_W = BZ_BCTX_W + COMB_ZBUF_W;
+localparam integer COMB_CTXQ_DEPTH = 4;
+localparam integer COMB_CTXQ_AW = 2;
+
+// verilator lint_on UNUSEDPARAM
