@@ -194,8 +194,17 @@ or when its payload stops for LATE_TIMEOUT cycles before its TLAST. A late z
 frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
-frame. A unit that never sends erases every block until it appears, and the
-other three keep flowing.
+frame. A unit that has missed a frame is taken as absent. While it is absent,
+its next frame counts as late as soon as the other three have started theirs,
+without waiting for the timeout, and the mark clears when a frame of its own
+starts. A unit that never sends therefore erases every block until it appears,
+and the other three keep flowing at line rate.
+
+The timer of a frame starts when the first unit's header for it reaches the
+head of that unit's skew FIFO. Units must send their frames in the same order.
+A header of an unknown kind, or of a z frame whose block index is not below
+the slot's block count, counts as a framing error of that unit and its frame is
+discarded through TLAST. No block is erased for it.
 
 A frame whose length does not match its kind and N is a framing error:
 RU_FRAME[r] + 1, the stream resynchronizes at TLAST, and the frame's block is
