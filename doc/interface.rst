@@ -126,7 +126,9 @@ First beat                                        Action
 ================================================= ==================================================
 
 When ``T'`` is ahead, the skipped blocks are the rest of slot ``T`` and every
-block of the slots between. A packet for a slot whose descriptor is not yet
+block of the slots between. A packet that is ahead and then also has the wrong
+length counts once for each, so ERR_ANT grows by 2. The same holds for the
+channel stream and ERR_CHAN. A packet for a slot whose descriptor is not yet
 queued waits (TREADY low) until it is.
 
 ``s_ant_tready`` is high when the internal reset has released, the expected
