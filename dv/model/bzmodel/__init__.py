@@ -1,0 +1,1 @@
+"""Bit-accurate and double-precision reference models of Bronzite-IBDFE."""

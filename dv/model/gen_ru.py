@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Write the stimulus and expected results of one distributed-build case."""
+
+import argparse
+import json
+import os
+import re
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen  # noqa: E402
+from bzmodel import channel as C  # noqa: E402
+from bzmodel import ru  # noqa: E402
+from bzmodel import tlm  # noqa: E402
+
+RU_DEFAULTS = dict(late_timeout=600, skew=[0, 0, 0, 0], jitter=0, gap_pct=10, gain_db=[0, 0, 0, 0],
+                   exp_extra=[0, 0, 0, 0], exp_extra_random=0)
+
+# Cycles a unit waits, after the frame that a fault made late, before its next
+# frame. It lets the stalled unit's next header reach the combiner first.
+GATE_GUARD = 40
+
+
+def draw_slot(rng, slot, gain_db):
+    """Channel and blocks of one slot, with each radio unit's antennas at its own gain."""
+    data = C.Slot(rng, slot["n"], slot["mask"], slot["mod"], 0, snr_db=slot["snr_db"],
+                  spread_db=slot["spread_db"], user_db=slot["user_db"], taps=slot["taps"], cp=slot["cp"],
+                  noise_var=slot["noise_var"], clone=slot["clone"])
+    gain = np.repeat(10 ** (np.asarray(gain_db, dtype=float) / 20), ru.ANT_PER_RU)
+    data.h_true = data.h_true * gain[None, :, None]
+    data.h_re, data.h_im = C.quantize(data.h_true, C.H_LIMIT)
+    data.blocks = [data._block(rng) for _ in range(slot["blocks"])]
+    return data
+
+
+class UnitFrame:
+    def __init__(self, key, words, exponent):
+        self.key = key
+        self.words = list(words)
+        self.last = [False] * (len(words) - 1) + [True]
+        self.exponent = exponent
+        self.delay = 0
+        self.stall_after = -1
+        self.stall_cycles = 0
+        self.gate = None
+        self.late = False
+
+
+def find_frame(frames, key):
+    for i, frame in enumerate(frames):
+        if frame.key == key:
+            return i
+    raise ValueError("fault names frame {} which is not in the stream".format(key))
+
+
+def fault_key(fault):
+    frame = fault.get("frame", "g")
+    if frame == "g":
+        return ("g", int(fault["slot"]), 0)
+    return ("z", int(fault["slot"]), int(frame))
+
+
+def apply_faults(units, faults, rng, timeout):
+    long_wait = 3 * timeout
+    for fault in faults:
+        r = int(fault["unit"])
+        kind = fault["kind"]
+        if kind == "omit_slot":
+            continue
+        frames = units[r]
+        i = find_frame(frames, fault_key(fault))
+        frame = frames[i]
+        if kind == "drop_beat":
+            beat = int(fault.get("beat", len(frame.words) // 2))
+            if not 1 <= beat < len(frame.words):
+                raise ValueError("drop_beat must name a payload beat")
+            del frame.words[beat]
+            del frame.last[beat]
+        elif kind == "extra_beat":
+            count = int(fault.get("beats", 1))
+            junk = [int(w) for w in rng.integers(0, 1 << 63, count, dtype=np.uint64)]
+            frame.words[-1:-1] = junk
+            frame.last[-1:-1] = [False] * count
+        elif kind == "omit":
+            del frames[i]
+        elif kind == "delay":
+            frame.delay = int(fault.get("cycles", long_wait))
+            frame.late = True
+        elif kind == "stall":
+            frame.stall_after = int(fault.get("after", 40))
+            frame.stall_cycles = int(fault.get("cycles", long_wait))
+            frame.late = True
+            if not 0 <= frame.stall_after < len(frame.words) - 2:
+                raise ValueError("stall must stop inside the payload, before its last beat")
+        elif kind == "bad_header":
+            beats = int(fault.get("beats", 8))
+            tag = frame.words[0] >> 4 & 0xF
+            head = ru.header(int(fault.get("header_kind", 2)), tag, int(fault.get("blk", 0)), 0)
+            junk = [int(w) for w in rng.integers(0, 1 << 63, beats, dtype=np.uint64)]
+            bogus = UnitFrame(("bad", r, i), [head] + junk, 0)
+            frames.insert(i, bogus)
+        else:
+            raise ValueError("unknown fault kind {}".format(kind))
+        if kind in ("delay", "stall") and max(frame.delay, frame.stall_cycles) < 2 * timeout:
+            raise ValueError("a late fault must wait at least twice LATE_TIMEOUT")
+
+    # A unit that skips a slot is held back until the others' G frame of
+    # that slot has surely timed out, so that its next header meets the
+    # combiner in a known state.
+    for fault in faults:
+        if fault["kind"] != "omit_slot":
+            continue
+        r = int(fault["unit"])
+        si = int(fault["slot"])
+        units[r][:] = [f for f in units[r] if f.key[0] == "bad" or f.key[1] != si]
+        other = next(q for q in range(ru.NRU) if q != r)
+        nxt = next((f for f in units[r] if f.key[0] != "bad" and f.key[1] > si), None)
+        if nxt is not None:
+            nxt.gate = (other, ("g", si, 0), 0, 2 * timeout + 100)
+
+
+def add_gates(units):
+    """Hold the other units' frame after each late frame until the late unit has sent it."""
+    for r in range(ru.NRU):
+        for frame in units[r]:
+            if not frame.late:
+                continue
+            for q in range(ru.NRU):
+                if q == r:
+                    continue
+                keys = [f.key for f in units[q]]
+                if frame.key in keys:
+                    j = keys.index(frame.key) + 1
+                    if j < len(units[q]) and units[q][j].gate is None:
+                        units[q][j].gate = (r, frame.key, 1, GATE_GUARD)
+
+
+def build(case):
+    rng = np.random.default_rng(int(case.get("seed", 1)))
+    slots = gen.expand_slots(case)
+    opts = dict(RU_DEFAULTS)
+    opts.update(case.get("ru", {}))
+    timeout = int(opts["late_timeout"])
+    if max(opts["skew"]) + opts["jitter"] >= timeout // 2:
+        raise ValueError("skew and jitter must stay below half of LATE_TIMEOUT")
+
+    data = [draw_slot(rng, slot, opts["gain_db"]) for slot in slots]
+    pushes = [gen.descriptor(slot, data[i].noise_var).words() for i, slot in enumerate(slots)]
+
+    # frames of each unit in slot order
+    units = [[] for _ in range(ru.NRU)]
+    for i, slot in enumerate(slots):
+        tag = i % 16
+        for r in range(ru.NRU):
+            extra = int(opts["exp_extra"][r])
+            if opts["exp_extra_random"]:
+                extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
+            ent_re, ent_im = ru.partial_gram(data[i].h_re, data[i].h_im, r)
+            words, e = ru.g_frame(ent_re, ent_im, tag, extra)
+            units[r].append(UnitFrame(("g", i, 0), words, e))
+        for b, blk in enumerate(data[i].blocks):
+            for r in range(ru.NRU):
+                extra = int(opts["exp_extra"][r])
+                if opts["exp_extra_random"]:
+                    extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
+                z_re, z_im = ru.partial_mf(data[i].h_re, data[i].h_im, blk["y_re"], blk["y_im"], r)
+                words, e = ru.z_frame(z_re, z_im, tag, b, extra)
+                units[r].append(UnitFrame(("z", i, b), words, e))
+
+    apply_faults(units, case.get("ru_faults", []), rng, timeout)
+    add_gates(units)
+
+    streams = []
+    late = set()
+    for r in range(ru.NRU):
+        beats = []
+        for j, frame in enumerate(units[r]):
+            beats.extend(zip(frame.last, frame.words))
+            if frame.late:
+                late.add((r, j))
+        streams.append(beats)
+    res = ru.run(pushes, streams, late)
+    return slots, data, pushes, units, streams, res, opts
+
+
+def cycle_limit(units, res, opts):
+    total = 20000
+    for r in range(ru.NRU):
+        cycles = sum(len(f.words) + f.delay + f.stall_cycles + (f.gate[3] if f.gate else 0) for f in units[r])
+        total = max(total, 20000 + 2 * cycles)
+    for blk in res.blocks:
+        desc = res.slots[blk["slot"]]
+        total += desc.passes * (8 * desc.n + 260) + desc.n * 2
+    total += 3 * opts["late_timeout"] * (1 + sum(res.counters["RU_LATE%d" % r] for r in range(ru.NRU)))
+    return 2 * total
+
+
+def write(outdir, slots, pushes, units, streams, res, opts, case):
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "desc.txt"), "w") as f:
+        for words, rej in zip(pushes, res.rejected):
+            f.write(" ".join("%08x" % w for w in words) + (" E" if rej else "") + "\n")
+    for r in range(ru.NRU):
+        with open(os.path.join(outdir, "ru%d.txt" % r), "w") as f:
+            for last, data in streams[r]:
+                f.write("%d %016x\n" % (last, data))
+
+    # frame timing: index, delay, stall, and the gate as unit, frame, edge, cycles
+    with open(os.path.join(outdir, "timing.txt"), "w") as f:
+        f.write("timeout %d\n" % opts["late_timeout"])
+        f.write("jitter %d\n" % opts["jitter"])
+        f.write("gap %d\n" % opts["gap_pct"])
+        for r in range(ru.NRU):
+            f.write("skew %d %d\n" % (r, opts["skew"][r]))
+        for r in range(ru.NRU):
+            for j, frame in enumerate(units[r]):
+                if not (frame.delay or frame.stall_after >= 0 or frame.gate):
+                    continue
+                gate = (-1, -1, 0, 0)
+                if frame.gate:
+                    q, key, edge, guard = frame.gate
+                    gate = (q, [fr.key for fr in units[q]].index(key), edge, guard)
+                f.write("frame %d %d %d %d %d %d %d %d %d\n" % (
+                    (r, j, frame.delay, frame.stall_after, frame.stall_cycles) + gate))
+
+    with open(os.path.join(outdir, "llr.txt"), "w") as f:
+        for tid, tuser, last, data in res.llr:
+            f.write("%x %03x %d %016x\n" % (tid, tuser, last, data))
+    with open(os.path.join(outdir, "status.txt"), "w") as f:
+        for tag, blk, gamma, rho in res.status:
+            f.write(" ".join("%x" % v for v in [tag, blk] + list(gamma) + list(rho)) + "\n")
+    with open(os.path.join(outdir, "counters.txt"), "w") as f:
+        for name, value in res.counters.items():
+            f.write("%s %d\n" % (name, value))
+
+    meta = dict(
+        name=os.path.splitext(os.path.basename(case.get("_path", "case")))[0],
+        description=case.get("description", ""),
+        pushes=len(pushes),
+        late_timeout=opts["late_timeout"],
+        slots=[dict(tag=d.tag, n=d.n, cp=d.cp, passes=d.passes, blocks=d.nblk, mask=d.mask, mod=d.mods,
+                    noise_var=d.noise_var) for d in res.slots],
+        blocks=len(res.blocks),
+        block_list=[[b["tag"], b["blk"], int(b["erased"])] for b in res.blocks],
+        erased_blocks=sum(int(b["erased"]) for b in res.blocks),
+        frame_exponents=[[fr.exponent for fr in units[r]] for r in range(ru.NRU)],
+        block_exponents=sorted({v for b in res.blocks if not b["erased"] for v in b["s"]}),
+        frame_log=[list(entry) for entry in res.frame_log],
+        ru_beats=[len(s) for s in streams],
+        llr_beats=len(res.llr),
+        status_updates=len(res.status),
+        cycle_limit=cycle_limit(units, res, opts),
+    )
+    text = json.dumps(meta, indent=1)
+    text = re.sub(r"\[[\d\s,.-]*\]", lambda m: re.sub(r"\s+", "", m.group(0)).replace(",", ", "), text)
+    with open(os.path.join(outdir, "meta.json"), "w") as f:
+        f.write(text + "\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    with open(args.case) as f:
+        case = json.load(f)
+    case["_path"] = args.case
+    slots, data, pushes, units, streams, res, opts = build(case)
+    write(args.out, slots, pushes, units, streams, res, opts, case)
+    late = {r: res.counters["RU_LATE%d" % r] for r in range(ru.NRU)}
+    frame = {r: res.counters["RU_FRAME%d" % r] for r in range(ru.NRU)}
+    print("%s: %d slots, %d blocks (%d erased), %d LLR beats, RU_LATE %s, RU_FRAME %s" % (
+        args.case, len(res.slots), len(res.blocks), sum(int(b["erased"]) for b in res.blocks), len(res.llr),
+        [late[r] for r in range(ru.NRU)], [frame[r] for r in range(ru.NRU)]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
