@@ -220,7 +220,11 @@ xf_xb_last                    1      last subcarrier of the frame
 
 A frame's outputs drain at full rate after its last input whether or not
 another frame follows. The next frame may start at any time. Only a change of N
-may insert a drain gap.
+inserts a drain gap: a frame of another N waits at the IDFT input until the
+IDFT is empty and every non-final frame has been written back by the DFT. This
+costs about one round trip, and it relies on every non-final pass sending
+exactly one frame into the DFT. An erased block's single pass is its final
+pass.
 
 Demapper and sequencer
 ----------------------
