@@ -1,0 +1,453 @@
+// Channel loader, H^H planes and Gram engine of the central build.
+// The loader takes one queued slot at a time. It claims the next H^H plane
+// and G buffer in turn, checks the packet's tag and length, writes each beat
+// into its bank word and feeds the Gram engine. The slot is reported to the
+// control unit once its last G word is written, and a wrong packet erases
+// only the slots it touched.
+module bz_chan (
+    clk,
+    rst_n,
+    s_chn_tvalid,
+    s_chn_tready,
+    s_chn_tdata,
+    s_chn_tuser,
+    s_chn_tlast,
+    ctrl_ld_valid,
+    ctrl_ld_desc,
+    chan_ld_done,
+    chan_ld_erased,
+    chan_ld_plane,
+    chan_ld_gbuf,
+    chan_ev_chan_err,
+    mf_h_rd_en,
+    mf_h_rd_plane,
+    mf_h_rd_addr,
+    chan_h_rd_data,
+    mf_gexp_rd_en,
+    mf_gexp_rd_buf,
+    mf_gexp_rd_addr,
+    chan_gexp_rd_data,
+    mf_plane_release,
+    mf_plane_release_idx,
+    seq_g_rd_en,
+    seq_g_rd_buf,
+    seq_g_rd_addr,
+    chan_g_rd_data,
+    seq_gbuf_release,
+    seq_gbuf_release_idx
+);
+
+  `include "bz_defs.vh"
+  `include "bz_chan.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_chn_tvalid;
+  output wire s_chn_tready;
+  input wire [BZ_AXIS_W-1:0] s_chn_tdata;
+  input wire [BZ_CHN_TUSER_W-1:0] s_chn_tuser;
+  input wire s_chn_tlast;
+  input wire ctrl_ld_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // The loader needs only the tag, N and the user mask of the descriptor
+  input wire [BZ_DESC_W-1:0] ctrl_ld_desc;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg chan_ld_done;
+  output reg chan_ld_erased;
+  output reg chan_ld_plane;
+  output reg [CHAN_GBUF_W-1:0] chan_ld_gbuf;
+  output reg chan_ev_chan_err;
+  input wire mf_h_rd_en;
+  input wire mf_h_rd_plane;
+  input wire [BZ_H_ADDR_W-1:0] mf_h_rd_addr;
+  output wire [BZ_NUSR*BZ_H_WORD_W-1:0] chan_h_rd_data;
+  input wire mf_gexp_rd_en;
+  input wire [CHAN_GBUF_W-1:0] mf_gexp_rd_buf;
+  input wire [CHAN_K_W-1:0] mf_gexp_rd_addr;
+  output wire [BZ_GEXP_W-1:0] chan_gexp_rd_data;
+  input wire mf_plane_release;
+  input wire mf_plane_release_idx;
+  input wire seq_g_rd_en;
+  input wire [CHAN_GBUF_W-1:0] seq_g_rd_buf;
+  input wire [CHAN_K_W-1:0] seq_g_rd_addr;
+  output wire [BZ_G_W-1:0] chan_g_rd_data;
+  input wire seq_gbuf_release;
+  input wire [CHAN_GBUF_W-1:0] seq_gbuf_release_idx;
+
+  genvar gp;
+  genvar gu;
+  integer lane;
+
+  // Input buffer
+  wire chan_fifo_in_ready;
+  wire chan_fifo_out_valid;
+  wire [CHAN_BEAT_W-1:0] chan_fifo_out_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // Ready and valid tell all the loader needs of the buffer
+  wire [CHAN_FIFO_AW:0] chan_fifo_level;
+  // verilator lint_on UNUSEDSIGNAL
+  reg chan_pop;
+  reg chan_pkt_q;
+  reg [2:0] chan_state_q;
+
+  // Ready follows the synchronized reset, and a first beat is taken only
+  // when a slot is open, that is its descriptor, plane and G buffer are ours.
+  assign s_chn_tready = rst_n && chan_fifo_in_ready &&
+      (chan_pkt_q || (chan_state_q == CHAN_LD_OPEN));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_pkt_q <= 1'b0;
+    end else if (s_chn_tvalid && s_chn_tready) begin
+      chan_pkt_q <= !s_chn_tlast;
+    end
+  end
+
+  bz_fifo #(
+      .WIDTH (CHAN_BEAT_W),
+      .DEPTH (CHAN_FIFO_DEPTH),
+      .ADDR_W(CHAN_FIFO_AW)
+  ) u_in_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(s_chn_tvalid && s_chn_tready),
+      .fifo_in_ready(chan_fifo_in_ready),
+      .fifo_in_data({s_chn_tlast, s_chn_tuser, s_chn_tdata}),
+      .fifo_out_valid(chan_fifo_out_valid),
+      .fifo_out_ready(chan_pop),
+      .fifo_out_data(chan_fifo_out_data),
+      .fifo_level(chan_fifo_level)
+  );
+
+  wire chan_hd_last = chan_fifo_out_data[CHAN_BEAT_W-1];
+  wire [BZ_TAG_W-1:0] chan_hd_tag = chan_fifo_out_data[BZ_AXIS_W+:BZ_TAG_W];
+  wire [BZ_AXIS_W-1:0] chan_hd_data = chan_fifo_out_data[BZ_AXIS_W-1:0];
+
+  // Slot claimed by the loader
+  reg [BZ_TAG_W-1:0] chan_tag_q;
+  reg [1:0] chan_ncode_q;
+  reg [BZ_NUSR-1:0] chan_mask_q;
+  reg chan_plane_q;
+  reg [CHAN_GBUF_W-1:0] chan_gbuf_q;
+  reg chan_erased_q;
+  reg chan_ahead_seen_q;
+  reg [CHAN_CNT_W-1:0] chan_cnt_q;
+  reg chan_plane_ptr_q;
+  reg [CHAN_GBUF_W-1:0] chan_gbuf_ptr_q;
+  reg [BZ_NPLANE-1:0] chan_plane_busy_q;
+  reg [BZ_NGBUF-1:0] chan_gbuf_busy_q;
+  reg [CHAN_PEND_W-1:0] chan_norm_pend_q;
+  reg chan_wr_q;
+
+  wire chan_gram_busy;
+  wire chan_norm_in_valid;
+  wire chan_norm_wr_valid;
+
+  // Head beat's tag against the slot's, ahead by 1 to 7 and otherwise behind
+  wire [BZ_TAG_W-1:0] chan_tag_diff = chan_hd_tag - chan_tag_q;
+  wire chan_tag_equal = (chan_tag_diff == {BZ_TAG_W{1'b0}});
+  wire chan_tag_ahead = !chan_tag_equal && !chan_tag_diff[BZ_TAG_W-1];
+
+  reg [CHAN_CNT_W-1:0] chan_cnt_last;
+
+  always @(*) begin
+    case (chan_ncode_q)
+      BZ_N64:  chan_cnt_last = CHAN_LAST_N64[CHAN_CNT_W-1:0];
+      BZ_N128: chan_cnt_last = CHAN_LAST_N128[CHAN_CNT_W-1:0];
+      default: chan_cnt_last = CHAN_LAST_N256[CHAN_CNT_W-1:0];
+    endcase
+  end
+
+  wire [BZ_NPLANE-1:0] chan_plane_next = {{(BZ_NPLANE - 1) {1'b0}}, 1'b1} << chan_plane_ptr_q;
+  wire [BZ_NGBUF-1:0] chan_gbuf_next = {{(BZ_NGBUF - 1) {1'b0}}, 1'b1} << chan_gbuf_ptr_q;
+  wire chan_claim = (chan_state_q == CHAN_LD_IDLE) && ctrl_ld_valid && !chan_ld_done &&
+      !(|(chan_plane_busy_q & chan_plane_next)) && !(|(chan_gbuf_busy_q & chan_gbuf_next));
+  // The last G word may be written in the cycle that ends the drain
+  wire chan_norm_idle = (chan_norm_pend_q == {CHAN_PEND_W{1'b0}}) ||
+      ((chan_norm_pend_q == {{(CHAN_PEND_W - 1) {1'b0}}, 1'b1}) && chan_norm_wr_valid);
+  wire chan_drained = !chan_gram_busy && !chan_wr_q && chan_norm_idle;
+  wire chan_at_last = (chan_cnt_q == chan_cnt_last);
+
+  // Loader state machine
+  reg [2:0] chan_state_d;
+  reg chan_write;
+  reg chan_erase;
+  reg chan_err;
+  reg chan_restart;
+
+  always @(*) begin
+    chan_state_d = chan_state_q;
+    chan_pop = 1'b0;
+    chan_write = 1'b0;
+    chan_erase = 1'b0;
+    chan_err = 1'b0;
+    chan_restart = 1'b0;
+    case (chan_state_q)
+      CHAN_LD_IDLE: begin
+        if (chan_claim) begin
+          chan_state_d = CHAN_LD_OPEN;
+        end
+      end
+      CHAN_LD_OPEN: begin
+        if (chan_fifo_out_valid) begin
+          if (chan_tag_equal) begin
+            chan_pop = 1'b1;
+            chan_restart = 1'b1;
+            if (chan_hd_last) begin
+              chan_erase = 1'b1;
+              chan_err = !chan_ahead_seen_q;
+              chan_state_d = CHAN_LD_DRAIN;
+            end else begin
+              chan_write   = 1'b1;
+              chan_state_d = CHAN_LD_LOAD;
+            end
+          end else if (chan_tag_ahead) begin
+            // Keep the beat for a later slot and erase this one
+            chan_erase = 1'b1;
+            chan_err = !chan_ahead_seen_q;
+            chan_state_d = CHAN_LD_DRAIN;
+          end else begin
+            chan_pop = 1'b1;
+            chan_err = !chan_ahead_seen_q;
+            if (!chan_hd_last) begin
+              chan_state_d = CHAN_LD_SKIP;
+            end
+          end
+        end
+      end
+      CHAN_LD_LOAD: begin
+        if (chan_fifo_out_valid) begin
+          chan_pop = 1'b1;
+          if (chan_at_last && chan_hd_last) begin
+            chan_write   = 1'b1;
+            chan_state_d = CHAN_LD_DRAIN;
+          end else if (chan_at_last) begin
+            chan_erase = 1'b1;
+            chan_err = 1'b1;
+            chan_state_d = CHAN_LD_FLUSH;
+          end else if (chan_hd_last) begin
+            chan_erase = 1'b1;
+            chan_err = 1'b1;
+            chan_state_d = CHAN_LD_DRAIN;
+          end else begin
+            chan_write = 1'b1;
+          end
+        end
+      end
+      CHAN_LD_SKIP, CHAN_LD_FLUSH: begin
+        if (chan_fifo_out_valid) begin
+          chan_pop = 1'b1;
+          if (chan_hd_last) begin
+            chan_state_d = (chan_state_q == CHAN_LD_SKIP) ? CHAN_LD_OPEN : CHAN_LD_DRAIN;
+          end
+        end
+      end
+      CHAN_LD_DRAIN: begin
+        if (chan_drained) begin
+          chan_state_d = CHAN_LD_IDLE;
+        end
+      end
+      default: begin
+        chan_state_d = CHAN_LD_IDLE;
+      end
+    endcase
+  end
+
+  wire chan_finish = (chan_state_q == CHAN_LD_DRAIN) && chan_drained;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_state_q <= CHAN_LD_IDLE;
+      chan_tag_q <= {BZ_TAG_W{1'b0}};
+      chan_ncode_q <= BZ_N64;
+      chan_mask_q <= {BZ_NUSR{1'b0}};
+      chan_plane_q <= 1'b0;
+      chan_gbuf_q <= {CHAN_GBUF_W{1'b0}};
+      chan_erased_q <= 1'b0;
+      chan_ahead_seen_q <= 1'b0;
+      chan_cnt_q <= {CHAN_CNT_W{1'b0}};
+      chan_plane_ptr_q <= 1'b0;
+      chan_gbuf_ptr_q <= {CHAN_GBUF_W{1'b0}};
+      chan_ld_done <= 1'b0;
+      chan_ld_erased <= 1'b0;
+      chan_ld_plane <= 1'b0;
+      chan_ld_gbuf <= {CHAN_GBUF_W{1'b0}};
+      chan_ev_chan_err <= 1'b0;
+    end else begin
+      chan_state_q <= chan_state_d;
+      chan_ev_chan_err <= chan_err;
+      chan_ld_done <= chan_finish;
+
+      if (chan_claim) begin
+        chan_tag_q <= ctrl_ld_desc[BZ_D_TAG_LSB+:BZ_TAG_W];
+        chan_ncode_q <= ctrl_ld_desc[BZ_D_NCODE_LSB+:2];
+        chan_mask_q <= ctrl_ld_desc[BZ_D_MASK_LSB+:BZ_NUSR];
+        chan_plane_q <= chan_plane_ptr_q;
+        chan_gbuf_q <= chan_gbuf_ptr_q;
+        chan_erased_q <= 1'b0;
+      end
+      if (chan_erase) begin
+        chan_erased_q <= 1'b1;
+      end
+
+      // One error per packet, also when its first beat waits through several slots
+      if (chan_state_q == CHAN_LD_OPEN && chan_fifo_out_valid) begin
+        chan_ahead_seen_q <= !chan_pop;
+      end
+
+      if (chan_restart) begin
+        chan_cnt_q <= {{(CHAN_CNT_W - 1) {1'b0}}, 1'b1};
+      end else if (chan_pop && chan_state_q == CHAN_LD_LOAD) begin
+        chan_cnt_q <= chan_cnt_q + 1'b1;
+      end
+
+      if (chan_finish) begin
+        chan_ld_erased <= chan_erased_q;
+        chan_ld_plane <= chan_plane_q;
+        chan_ld_gbuf <= chan_gbuf_q;
+        chan_plane_ptr_q <= !chan_plane_ptr_q;
+        chan_gbuf_ptr_q <= (chan_gbuf_ptr_q == CHAN_GBUF_LAST) ? {CHAN_GBUF_W{1'b0}} :
+            chan_gbuf_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Plane and G buffer ownership, set by the claim and cleared by the release
+  wire [BZ_NPLANE-1:0] chan_plane_set = {BZ_NPLANE{chan_claim}} & chan_plane_next;
+  wire [BZ_NPLANE-1:0] chan_plane_clr = {BZ_NPLANE{mf_plane_release}} &
+      ({{(BZ_NPLANE - 1) {1'b0}}, 1'b1} << mf_plane_release_idx);
+  wire [BZ_NGBUF-1:0] chan_gbuf_set = {BZ_NGBUF{chan_claim}} & chan_gbuf_next;
+  wire [BZ_NGBUF-1:0] chan_gbuf_clr = {BZ_NGBUF{seq_gbuf_release}} &
+      ({{(BZ_NGBUF - 1) {1'b0}}, 1'b1} << seq_gbuf_release_idx);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_plane_busy_q <= {BZ_NPLANE{1'b0}};
+      chan_gbuf_busy_q  <= {BZ_NGBUF{1'b0}};
+    end else begin
+      chan_plane_busy_q <= (chan_plane_busy_q & ~chan_plane_clr) | chan_plane_set;
+      chan_gbuf_busy_q  <= (chan_gbuf_busy_q & ~chan_gbuf_clr) | chan_gbuf_set;
+    end
+  end
+
+  // Beat register for the bank write and the Gram engine
+  reg [BZ_H_WORD_W-1:0] chan_wr_data_q;
+  reg [2:0] chan_wr_user_q;
+  reg [BZ_H_ADDR_W-1:0] chan_wr_addr_q;
+  wire [CHAN_CNT_W-1:0] chan_beat_idx = chan_restart ? {CHAN_CNT_W{1'b0}} : chan_cnt_q;
+  reg [BZ_H_WORD_W-1:0] chan_pack;
+
+  always @(*) begin
+    for (lane = 0; lane < BZ_NGRP; lane = lane + 1) begin
+      chan_pack[lane*2*BZ_CHN_W+:BZ_CHN_W] = chan_hd_data[lane*BZ_LANE_W+:BZ_CHN_W];
+      chan_pack[lane*2*BZ_CHN_W+BZ_CHN_W+:BZ_CHN_W] =
+          chan_hd_data[lane*BZ_LANE_W+BZ_LANE_W/2+:BZ_CHN_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_wr_q <= 1'b0;
+    end else begin
+      chan_wr_q <= chan_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chan_write) begin
+      chan_wr_data_q <= chan_pack;
+      chan_wr_user_q <= chan_beat_idx[2:0];
+      chan_wr_addr_q <= chan_beat_idx[CHAN_CNT_W-1:3];
+    end
+  end
+
+  // H^H planes. The loader writes one bank of its plane while the matched
+  // filter reads all banks of the other plane.
+  reg chan_rd_plane_q;
+  wire [BZ_NPLANE*BZ_NUSR*BZ_H_WORD_W-1:0] chan_h_all;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_rd_plane_q <= 1'b0;
+    end else if (mf_h_rd_en) begin
+      chan_rd_plane_q <= mf_h_rd_plane;
+    end
+  end
+
+  generate
+    for (gp = 0; gp < BZ_NPLANE; gp = gp + 1) begin : g_plane
+      for (gu = 0; gu < BZ_NUSR; gu = gu + 1) begin : g_bank
+        wire bank_wr = chan_wr_q && (chan_plane_q == gp) && (chan_wr_user_q == gu);
+        wire bank_rd = mf_h_rd_en && (mf_h_rd_plane == gp);
+
+        bz_ram_sp #(
+            .WIDTH (BZ_H_WORD_W),
+            .DEPTH (BZ_H_DEPTH),
+            .ADDR_W(BZ_H_ADDR_W)
+        ) u_h_ram (
+            .clk(clk),
+            .ram_en(bank_wr || bank_rd),
+            .ram_we(bank_wr),
+            .ram_addr(bank_wr ? chan_wr_addr_q : mf_h_rd_addr),
+            .ram_wdata(chan_wr_data_q),
+            .ram_rdata(chan_h_all[(gp*BZ_NUSR+gu)*BZ_H_WORD_W+:BZ_H_WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  assign chan_h_rd_data = chan_rd_plane_q ? chan_h_all[BZ_NUSR*BZ_H_WORD_W+:BZ_NUSR*BZ_H_WORD_W] :
+      chan_h_all[0+:BZ_NUSR*BZ_H_WORD_W];
+
+  // Gram engine and normalization
+  wire [CHAN_K_W-1:0] chan_norm_k;
+  wire [CHAN_GD_BUS_W-1:0] chan_norm_gd;
+  wire [CHAN_GO_BUS_W-1:0] chan_norm_go;
+
+  bz_chan_gram u_gram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gram_in_valid(chan_wr_q),
+      .gram_in_data(chan_wr_data_q),
+      .gram_in_user(chan_wr_user_q),
+      .gram_in_group(chan_wr_addr_q[2:0]),
+      .gram_in_k(chan_wr_addr_q[BZ_H_ADDR_W-1:3]),
+      .gram_busy(chan_gram_busy),
+      .gram_out_valid(chan_norm_in_valid),
+      .gram_out_k(chan_norm_k),
+      .gram_out_gd(chan_norm_gd),
+      .gram_out_go(chan_norm_go)
+  );
+
+  bz_chan_norm u_norm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .norm_in_valid(chan_norm_in_valid),
+      .norm_in_gd(chan_norm_gd),
+      .norm_in_go(chan_norm_go),
+      .norm_in_mask(chan_mask_q),
+      .norm_in_k(chan_norm_k),
+      .norm_in_gbuf(chan_gbuf_q),
+      .norm_wr_valid(chan_norm_wr_valid),
+      .seq_g_rd_en(seq_g_rd_en),
+      .seq_g_rd_buf(seq_g_rd_buf),
+      .seq_g_rd_addr(seq_g_rd_addr),
+      .chan_g_rd_data(chan_g_rd_data),
+      .mf_gexp_rd_en(mf_gexp_rd_en),
+      .mf_gexp_rd_buf(mf_gexp_rd_buf),
+      .mf_gexp_rd_addr(mf_gexp_rd_addr),
+      .chan_gexp_rd_data(chan_gexp_rd_data)
+  );
+
+  // Subcarriers between the Gram engine and the G buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_norm_pend_q <= {CHAN_PEND_W{1'b0}};
+    end else if (chan_norm_in_valid && !chan_norm_wr_valid) begin
+      chan_norm_pend_q <= chan_norm_pend_q + 1'b1;
+    end else if (chan_norm_wr_valid && !chan_norm_in_valid) begin
+      chan_norm_pend_q <= chan_norm_pend_q - 1'b1;
+    end
+  end
+
+endmodule

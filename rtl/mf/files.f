@@ -1,0 +1,3 @@
++incdir+rtl/mf
+rtl/mf/bz_mf_dp.v
+rtl/mf/bz_mf.v
