@@ -131,9 +131,11 @@ length counts once for each, so ERR_ANT grows by 2. The same holds for the
 channel stream and ERR_CHAN. A packet for a slot whose descriptor is not yet
 queued waits (TREADY low) until it is.
 
-``s_ant_tready`` is high when the internal reset has released, the expected
-slot's channel is loaded (or that slot is erased), and a z buffer is free. A
-discarded packet is accepted at one beat per cycle.
+The ingress has an input buffer of 16 beats. ``s_ant_tready`` is high when the
+internal reset has released and that buffer has room. Beats leave the buffer
+for the matched filter when the expected slot's channel is loaded (or that slot
+is erased) and a z buffer is free, so TREADY falls at most 16 beats after the
+ingress has to wait. A discarded packet is accepted at one beat per cycle.
 
 Channel-estimate stream
 -----------------------
