@@ -11,7 +11,7 @@ ifneq ($(wildcard rtl/top/bz_distributed_top.v),)
 BUILDS += distributed
 endif
 
-.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab clean
 
 all: lint test elab
 
@@ -30,12 +30,13 @@ elab-%:
 	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
 
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-xform test-top
+TEST_TARGETS := test-model test-solver test-xform test-top test-dist
 test: $(TEST_TARGETS)
 
 -include dv/model/model.mk
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+-include dv/tb_dist/tb.mk
 
 clean:
 	rm -rf $(BUILD)
