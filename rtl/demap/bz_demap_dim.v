@@ -1,0 +1,554 @@
+// One real dimension (I or Q) of a demapper lane. The sample is debiased by IG
+// and the stored soft symbol, scaled to the PAM grid and turned into max-log
+// LLRs. The soft bits of those LLRs give the nested soft mean, and from it the
+// sbar write-back, the DFT input and the product with the hard decision that
+// rho needs. Every stage advances on dim_en, so a frozen pass resumes in place.
+module bz_demap_dim (
+    clk,
+    dim_en,
+    dim_y_s0,
+    dim_ig_s0,
+    dim_mod_s0,
+    dim_sb_s3,
+    dim_b_s5,
+    dim_erase_s11,
+    dim_ncode_s18,
+    dim_zero_s19,
+    dim_llr_s12,
+    dim_nsat_s12,
+    dim_xmh_s19,
+    dim_sbar_s20,
+    dim_dft_s20
+);
+  `include "bz_defs.vh"
+  `include "bz_demap.vh"
+
+  localparam integer WIDE_W = 2 * BZ_MANT_W;
+  localparam integer LAM_SUM_W = DM_T_W + 1;
+  localparam integer SOFT_PROD_W = 2 * DM_SOFT_W;
+  localparam integer SB_RND_W = DM_SOFT_W - 2;
+  localparam signed [DM_SHIFT_W-1:0] LAM_SHIFT_MAX = 10'sd63;
+  localparam signed [DM_SHIFT_W-1:0] LAM_SHIFT_BASE = 10'sd11;
+
+  input wire clk;
+  input wire dim_en;
+  input wire [BZ_MANT_W-1:0] dim_y_s0;
+  input wire [BZ_F_W-1:0] dim_ig_s0;
+  input wire [1:0] dim_mod_s0;
+  input wire [BZ_MANT_W-1:0] dim_sb_s3;
+  input wire [BZ_F_W-1:0] dim_b_s5;
+  input wire dim_erase_s11;
+  input wire [1:0] dim_ncode_s18;
+  input wire dim_zero_s19;
+  output wire [DM_MB_MAX*BZ_LLR_W-1:0] dim_llr_s12;
+  output wire [DM_NSAT_W-1:0] dim_nsat_s12;
+  output wire [DM_XMH_W-1:0] dim_xmh_s19;
+  output wire [BZ_MANT_W-1:0] dim_sbar_s20;
+  output wire [BZ_MANT_W-1:0] dim_dft_s20;
+
+  integer k;
+
+  // Bias removal
+  reg signed [BZ_MANT_W-1:0] dm_y_s1;
+  reg [BZ_FM_W-1:0] dm_igm_s1;
+  reg signed [BZ_FE_W-1:0] dm_ige_s1;
+  reg signed [DM_PROD_W-1:0] dm_p_s2;
+  reg signed [BZ_FE_W-1:0] dm_ige_s2;
+  wire signed [DM_SHIFT_W-1:0] dm_ig_shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_ige_s2[BZ_FE_W-1]}}, dm_ige_s2};
+  wire signed [BZ_LAMBDA_W-1:0] dm_r;
+  reg signed [BZ_LAMBDA_W-1:0] dm_r_s3;
+  wire signed [BZ_LAMBDA_W:0] dm_xt_sum;
+  reg signed [BZ_MANT_W-1:0] dm_xt_s4;
+
+  // Grid scaling
+  reg [BZ_FM_W-1:0] dm_sqes;
+  reg signed [DM_PROD_W-1:0] dm_pyg_s5;
+  // Rounding sums. The dropped low bits are the remainder, and soft means,
+  // sbar and dft_in stay within their stored widths, so top bits copy the sign.
+  /* verilator lint_off UNUSEDSIGNAL */  // remainders and sign copies above
+  wire signed [DM_PROD_W-1:0] dm_yg_sum;
+  wire signed [DM_SOFT_W:0] dm_soft_last_sum;
+  wire signed [SOFT_PROD_W-1:0] dm_pm1_sum;
+  wire signed [SOFT_PROD_W-1:0] dm_pm2_sum;
+  wire signed [SOFT_PROD_W-1:0] dm_pm3_sum;
+  wire signed [WIDE_W-1:0] dm_sbar_sum;
+  wire signed [WIDE_W-1:0] dm_dft_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DM_PROD_W-17:0] dm_yg_rnd;
+  reg signed [BZ_MANT_W-1:0] dm_yg_s6;
+  reg [BZ_FM_W-1:0] dm_bm_s6;
+  reg signed [BZ_FE_W-1:0] dm_be_s6;
+
+  // Max-log LLRs
+  reg signed [DM_PROD_W-1:0] dm_pl_s7;
+  reg signed [BZ_FE_W-1:0] dm_be_s7;
+  wire signed [DM_T_W-1:0] dm_t_ofs[1:DM_MB_MAX-1];
+  reg signed [DM_T_W-1:0] dm_t1_s7;
+  reg signed [DM_T_W-1:0] dm_t2_s7;
+  reg signed [DM_T_W-1:0] dm_t3_s7;
+  wire signed [DM_SHIFT_W-1:0] dm_lam_shift_raw = LAM_SHIFT_BASE - {{(DM_SHIFT_W - BZ_FE_W) {dm_be_s7[BZ_FE_W-1]}}, dm_be_s7};
+  wire signed [DM_SHIFT_W-1:0] dm_lam_shift = (dm_lam_shift_raw > LAM_SHIFT_MAX) ? LAM_SHIFT_MAX : dm_lam_shift_raw;
+  wire signed [BZ_LAMBDA_W-1:0] dm_lam0;
+  reg signed [BZ_LAMBDA_W-1:0] dm_lam0_s8;
+  reg signed [DM_T_W-1:0] dm_t1_s8;
+  reg signed [DM_T_W-1:0] dm_t2_s8;
+  reg signed [DM_T_W-1:0] dm_t3_s8;
+  reg signed [BZ_LAMBDA_W-1:0] dm_lam1_s9;
+  reg signed [DM_T_W-1:0] dm_t2_s9;
+  reg signed [DM_T_W-1:0] dm_t3_s9;
+  reg signed [BZ_LAMBDA_W-1:0] dm_lam2_s10;
+  reg signed [DM_T_W-1:0] dm_t3_s10;
+  reg signed [BZ_LAMBDA_W-1:0] dm_lam3_s11;
+  reg [BZ_LLR_W-1:0] dm_llr0_s9;
+  reg [BZ_LLR_W-1:0] dm_llr0_s10;
+  reg [BZ_LLR_W-1:0] dm_llr1_s10;
+  reg [BZ_LLR_W-1:0] dm_llr0_s11;
+  reg [BZ_LLR_W-1:0] dm_llr1_s11;
+  reg [BZ_LLR_W-1:0] dm_llr2_s11;
+  reg dm_sat_s9;
+  reg [1:0] dm_sat_s10;
+  reg [2:0] dm_sat_s11;
+  wire [BZ_LLR_W-1:0] dm_llr3;
+  wire dm_sat3;
+  reg [DM_MB_MAX*BZ_LLR_W-1:0] dm_llr_s12;
+  reg [DM_NSAT_W-1:0] dm_nsat_s12;
+
+  // Soft bits and the first soft-mean step
+  wire [BZ_LLR_W-1:0] dm_llr_sel[0:DM_MB_MAX-1];
+  wire [15:0] dm_tanh[0:DM_MB_MAX-1];
+  wire signed [DM_SOFT_W-1:0] dm_soft[0:DM_MB_MAX-1];
+  reg signed [DM_SOFT_W-1:0] dm_soft_last;
+  wire signed [SB_RND_W-1:0] dm_soft_last_rnd;
+  reg signed [DM_SOFT_W-1:0] dm_sb0_s12;
+  reg signed [DM_SOFT_W-1:0] dm_sb1_s12;
+  reg signed [DM_SOFT_W-1:0] dm_sb2_s12;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s12;
+  reg [DM_MB_MAX-1:0] dm_neg;
+  reg signed [DM_XH_W-1:0] dm_xh;
+  reg signed [DM_XH_W-1:0] dm_xh_s12;
+
+  // Nested soft mean, three product steps
+  reg signed [SOFT_PROD_W-1:0] dm_pm1_s13;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s13;
+  reg signed [DM_SOFT_W-1:0] dm_sb0_s13;
+  reg signed [DM_SOFT_W-1:0] dm_sb1_s13;
+  reg signed [DM_XH_W-1:0] dm_xh_s13;
+  wire signed [DM_VMEAN_W-1:0] dm_pm1_rnd;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s14;
+  reg signed [DM_SOFT_W-1:0] dm_sb0_s14;
+  reg signed [DM_SOFT_W-1:0] dm_sb1_s14;
+  reg signed [DM_XH_W-1:0] dm_xh_s14;
+  reg signed [SOFT_PROD_W-1:0] dm_pm2_s15;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s15;
+  reg signed [DM_SOFT_W-1:0] dm_sb0_s15;
+  reg signed [DM_XH_W-1:0] dm_xh_s15;
+  wire signed [DM_VMEAN_W-1:0] dm_pm2_rnd;
+  wire signed [DM_VMEAN_W-1:0] dm_c2;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s16;
+  reg signed [DM_SOFT_W-1:0] dm_sb0_s16;
+  reg signed [DM_XH_W-1:0] dm_xh_s16;
+  reg signed [SOFT_PROD_W-1:0] dm_pm3_s17;
+  reg signed [DM_VMEAN_W-1:0] dm_v_s17;
+  reg signed [DM_XH_W-1:0] dm_xh_s17;
+  wire signed [DM_VMEAN_W-1:0] dm_pm3_rnd;
+  reg signed [DM_VMEAN_W-1:0] dm_xm_s18;
+  reg signed [DM_XH_W-1:0] dm_xh_s18;
+
+  // Write-back and DFT input
+  reg [BZ_FM_W-1:0] dm_isq;
+  reg [BZ_FM_W-1:0] dm_isq_n;
+  reg signed [WIDE_W-1:0] dm_psb_s19;
+  reg signed [WIDE_W-1:0] dm_pdf_s19;
+  reg signed [DM_XMH_W-1:0] dm_xmh_s19;
+  reg [BZ_MANT_W-1:0] dm_sbar_s20;
+  reg [BZ_MANT_W-1:0] dm_dft_s20;
+
+  // Modulation travels with the sample
+  reg [1:0] dm_mod_q[1:DM_S_NCODE];
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_mod_q[1] <= dim_mod_s0;
+      for (k = 2; k <= DM_S_NCODE; k = k + 1) begin
+        dm_mod_q[k] <= dm_mod_q[k-1];
+      end
+    end
+  end
+
+  // Stages 1 to 4: xt = sat(sb + rnd(y * IG.m, -IG.e), 18)
+  bz_demap_rndsat #(
+      .IW(DM_PROD_W),
+      .OW(BZ_LAMBDA_W),
+      .SW(DM_SHIFT_W)
+  ) u_ig_rnd (
+      .rs_in(dm_p_s2),
+      .rs_shift(dm_ig_shift),
+      .rs_out(dm_r)
+  );
+
+  assign dm_xt_sum = {{(BZ_LAMBDA_W + 1 - BZ_MANT_W) {dim_sb_s3[BZ_MANT_W-1]}}, dim_sb_s3} +
+      {dm_r_s3[BZ_LAMBDA_W-1], dm_r_s3};
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_y_s1   <= dim_y_s0;
+      dm_igm_s1 <= dim_ig_s0[BZ_FM_W-1:0];
+      dm_ige_s1 <= dim_ig_s0[BZ_F_W-1:BZ_FM_W];
+
+      dm_p_s2   <= dm_y_s1 * $signed({1'b0, dm_igm_s1});
+      dm_ige_s2 <= dm_ige_s1;
+
+      dm_r_s3   <= dm_r;
+
+      if (dm_xt_sum > $signed(
+              {{(BZ_LAMBDA_W - BZ_MANT_W + 2) {1'b0}}, {(BZ_MANT_W - 1) {1'b1}}}
+          )) begin
+        dm_xt_s4 <= {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
+      end else if (dm_xt_sum < $signed(
+              {{(BZ_LAMBDA_W - BZ_MANT_W + 2) {1'b1}}, {(BZ_MANT_W - 1) {1'b0}}}
+          )) begin
+        dm_xt_s4 <= {1'b1, {(BZ_MANT_W - 1) {1'b0}}};
+      end else begin
+        dm_xt_s4 <= dm_xt_sum[BZ_MANT_W-1:0];
+      end
+    end
+  end
+
+  // Stages 5 and 6: yg = sat(rnd(xt * SQES, 16), 18)
+  always @(*) begin
+    case (dm_mod_q[4])
+      BZ_MOD_QPSK: dm_sqes = DM_SQES_QPSK;
+      BZ_MOD_16Q:  dm_sqes = DM_SQES_16Q;
+      BZ_MOD_64Q:  dm_sqes = DM_SQES_64Q;
+      default:     dm_sqes = DM_SQES_256Q;
+    endcase
+  end
+
+  assign dm_yg_sum = dm_pyg_s5 + 36'sd32768;
+  assign dm_yg_rnd = dm_yg_sum[DM_PROD_W-1:16];
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_pyg_s5 <= dm_xt_s4 * $signed({1'b0, dm_sqes});
+
+      dm_yg_s6  <= sat18(dm_yg_rnd);
+      dm_bm_s6  <= dim_b_s5[BZ_FM_W-1:0];
+      dm_be_s6  <= dim_b_s5[BZ_F_W-1:BZ_FM_W];
+    end
+  end
+
+  // Stages 7 to 12: lambda chain, T[k] = rnd(B.m, -B.e - (mb - k))
+  genvar gk;
+  generate
+    for (gk = 1; gk < DM_MB_MAX; gk = gk + 1) begin : g_tofs
+      wire signed [DM_SHIFT_W-1:0] t_shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_be_s6[BZ_FE_W-1]}}, dm_be_s6} -
+          $signed(
+          {{(DM_SHIFT_W - 2) {1'b0}}, dm_mod_q[6]}
+      ) - 10'sd1 + gk;
+      bz_demap_rndsat #(
+          .IW(BZ_MANT_W),
+          .OW(DM_T_W),
+          .SW(DM_SHIFT_W)
+      ) u_t_rnd (
+          .rs_in({1'b0, dm_bm_s6}),
+          .rs_shift(t_shift),
+          .rs_out(dm_t_ofs[gk])
+      );
+    end
+  endgenerate
+
+  bz_demap_rndsat #(
+      .IW(DM_PROD_W),
+      .OW(BZ_LAMBDA_W),
+      .SW(DM_SHIFT_W)
+  ) u_lam_rnd (
+      .rs_in(dm_pl_s7),
+      .rs_shift(dm_lam_shift),
+      .rs_out(dm_lam0)
+  );
+
+  assign dm_llr3 = sat8(dm_lam3_s11);
+  assign dm_sat3 = lamsat(dm_lam3_s11[BZ_LAMBDA_W-1:BZ_LLR_W-1]);
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_pl_s7 <= dm_yg_s6 * $signed({1'b0, dm_bm_s6});
+      dm_be_s7 <= dm_be_s6;
+      dm_t1_s7 <= dm_t_ofs[1];
+      dm_t2_s7 <= dm_t_ofs[2];
+      dm_t3_s7 <= dm_t_ofs[3];
+
+      dm_lam0_s8 <= dm_lam0;
+      dm_t1_s8 <= dm_t1_s7;
+      dm_t2_s8 <= dm_t2_s7;
+      dm_t3_s8 <= dm_t3_s7;
+
+      dm_lam1_s9 <= lamstep(dm_t1_s8, dm_lam0_s8);
+      dm_llr0_s9 <= sat8(dm_lam0_s8);
+      dm_sat_s9 <= lamsat(dm_lam0_s8[BZ_LAMBDA_W-1:BZ_LLR_W-1]);
+      dm_t2_s9 <= dm_t2_s8;
+      dm_t3_s9 <= dm_t3_s8;
+
+      dm_lam2_s10 <= lamstep(dm_t2_s9, dm_lam1_s9);
+      dm_llr0_s10 <= dm_llr0_s9;
+      dm_llr1_s10 <= sat8(dm_lam1_s9);
+      dm_sat_s10 <= {lamsat(dm_lam1_s9[BZ_LAMBDA_W-1:BZ_LLR_W-1]), dm_sat_s9};
+      dm_t3_s10 <= dm_t3_s9;
+
+      dm_lam3_s11 <= lamstep(dm_t3_s10, dm_lam2_s10);
+      dm_llr0_s11 <= dm_llr0_s10;
+      dm_llr1_s11 <= dm_llr1_s10;
+      dm_llr2_s11 <= sat8(dm_lam2_s10);
+      dm_sat_s11 <= {lamsat(dm_lam2_s10[BZ_LAMBDA_W-1:BZ_LLR_W-1]), dm_sat_s10};
+
+      if (dim_erase_s11) begin
+        dm_llr_s12  <= {(DM_MB_MAX * BZ_LLR_W) {1'b0}};
+        dm_nsat_s12 <= {DM_NSAT_W{1'b0}};
+      end else begin
+        dm_llr_s12  <= {dm_llr3, dm_llr2_s11, dm_llr1_s11, dm_llr0_s11};
+        dm_nsat_s12 <= satcount({dm_sat3, dm_sat_s11}, dm_mod_q[11]);
+      end
+    end
+  end
+
+  // Stage 12: soft bits, hard decision and the first soft-mean step
+  assign dm_llr_sel[0] = dm_llr0_s11;
+  assign dm_llr_sel[1] = dm_llr1_s11;
+  assign dm_llr_sel[2] = dm_llr2_s11;
+  assign dm_llr_sel[3] = dm_llr3;
+
+  generate
+    for (gk = 0; gk < DM_MB_MAX; gk = gk + 1) begin : g_tanh
+      wire [BZ_LLR_W-1:0] mag = dm_llr_sel[gk][BZ_LLR_W-1] ? -dm_llr_sel[gk] : dm_llr_sel[gk];
+      bz_demap_tanh_table u_tanh (
+          .tanh_index(mag),
+          .tanh_value(dm_tanh[gk])
+      );
+      assign dm_soft[gk] = dm_llr_sel[gk][BZ_LLR_W-1] ? -$signed(
+          {1'b0, dm_tanh[gk]}
+      ) : $signed(
+          {1'b0, dm_tanh[gk]}
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    case (dm_mod_q[11])
+      BZ_MOD_QPSK: dm_soft_last = dm_soft[0];
+      BZ_MOD_16Q:  dm_soft_last = dm_soft[1];
+      BZ_MOD_64Q:  dm_soft_last = dm_soft[2];
+      default:     dm_soft_last = dm_soft[3];
+    endcase
+  end
+
+  // rnd(sb * 4096, 15) is rnd(sb, 3), so the first step needs no product
+  assign dm_soft_last_sum = {dm_soft_last[DM_SOFT_W-1], dm_soft_last} + 18'sd4;
+  assign dm_soft_last_rnd = dm_soft_last_sum[DM_SOFT_W:3];
+
+  // Hard decision, the nested PAM level with s_k = +-1
+  always @(*) begin
+    for (k = 0; k < DM_MB_MAX; k = k + 1) begin
+      dm_neg[k] = dm_llr_sel[k][BZ_LLR_W-1];
+    end
+    case (dm_mod_q[11])
+      BZ_MOD_QPSK: dm_xh = 5'sd1;
+      BZ_MOD_16Q:  dm_xh = 5'sd2 - signed_by(dm_neg[1], 5'sd1);
+      BZ_MOD_64Q: begin
+        dm_xh = 5'sd2 - signed_by(dm_neg[2], 5'sd1);
+        dm_xh = 5'sd4 - signed_by(dm_neg[1], dm_xh);
+      end
+      default: begin
+        dm_xh = 5'sd2 - signed_by(dm_neg[3], 5'sd1);
+        dm_xh = 5'sd4 - signed_by(dm_neg[2], dm_xh);
+        dm_xh = 5'sd8 - signed_by(dm_neg[1], dm_xh);
+      end
+    endcase
+    dm_xh = signed_by(dm_neg[0], dm_xh);
+  end
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_sb0_s12 <= dm_soft[0];
+      dm_sb1_s12 <= dm_soft[1];
+      dm_sb2_s12 <= dm_soft[2];
+      dm_xh_s12  <= dm_xh;
+      if (dm_mod_q[11] == BZ_MOD_QPSK) begin
+        dm_v_s12 <= {{(DM_VMEAN_W - SB_RND_W) {dm_soft_last_rnd[SB_RND_W-1]}}, dm_soft_last_rnd};
+      end else begin
+        dm_v_s12 <= $signed(DM_VM_TWO) -
+            {{(DM_VMEAN_W - SB_RND_W) {dm_soft_last_rnd[SB_RND_W-1]}}, dm_soft_last_rnd};
+      end
+    end
+  end
+
+  // Stages 13 to 18: v = 2^(mb-k) * 4096 - rnd(sb_k * v, 15), xm = rnd(sb_0 * v, 15)
+  assign dm_pm1_sum = dm_pm1_s13 + 34'sd16384;
+  assign dm_pm2_sum = dm_pm2_s15 + 34'sd16384;
+  assign dm_pm3_sum = dm_pm3_s17 + 34'sd16384;
+  assign dm_pm1_rnd = dm_pm1_sum[DM_VMEAN_W+14:15];
+  assign dm_pm2_rnd = dm_pm2_sum[DM_VMEAN_W+14:15];
+  assign dm_pm3_rnd = dm_pm3_sum[DM_VMEAN_W+14:15];
+  assign dm_c2 = (dm_mod_q[15] == BZ_MOD_256Q) ? $signed(DM_VM_EIGHT) : $signed(DM_VM_FOUR);
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_pm1_s13 <= dm_sb2_s12 * dm_v_s12;
+      dm_v_s13   <= dm_v_s12;
+      dm_sb0_s13 <= dm_sb0_s12;
+      dm_sb1_s13 <= dm_sb1_s12;
+      dm_xh_s13  <= dm_xh_s12;
+
+      if (dm_mod_q[13] == BZ_MOD_256Q) begin
+        dm_v_s14 <= $signed(DM_VM_FOUR) - dm_pm1_rnd;
+      end else begin
+        dm_v_s14 <= dm_v_s13;
+      end
+      dm_sb0_s14 <= dm_sb0_s13;
+      dm_sb1_s14 <= dm_sb1_s13;
+      dm_xh_s14  <= dm_xh_s13;
+
+      dm_pm2_s15 <= dm_sb1_s14 * dm_v_s14;
+      dm_v_s15   <= dm_v_s14;
+      dm_sb0_s15 <= dm_sb0_s14;
+      dm_xh_s15  <= dm_xh_s14;
+
+      if (dm_mod_q[15] == BZ_MOD_64Q || dm_mod_q[15] == BZ_MOD_256Q) begin
+        dm_v_s16 <= dm_c2 - dm_pm2_rnd;
+      end else begin
+        dm_v_s16 <= dm_v_s15;
+      end
+      dm_sb0_s16 <= dm_sb0_s15;
+      dm_xh_s16  <= dm_xh_s15;
+
+      dm_pm3_s17 <= dm_sb0_s16 * dm_v_s16;
+      dm_v_s17   <= dm_v_s16;
+      dm_xh_s17  <= dm_xh_s16;
+
+      if (dm_mod_q[17] == BZ_MOD_QPSK) begin
+        dm_xm_s18 <= dm_v_s17;
+      end else begin
+        dm_xm_s18 <= dm_pm3_rnd;
+      end
+      dm_xh_s18 <= dm_xh_s17;
+    end
+  end
+
+  // Stages 19 and 20: sbar, dft_in and xm * xh
+  always @(*) begin
+    case (dm_mod_q[18])
+      BZ_MOD_QPSK: begin
+        dm_isq   = DM_ISQES_QPSK;
+        dm_isq_n = DM_ISQES128_QPSK;
+      end
+      BZ_MOD_16Q: begin
+        dm_isq   = DM_ISQES_16Q;
+        dm_isq_n = DM_ISQES128_16Q;
+      end
+      BZ_MOD_64Q: begin
+        dm_isq   = DM_ISQES_64Q;
+        dm_isq_n = DM_ISQES128_64Q;
+      end
+      default: begin
+        dm_isq   = DM_ISQES_256Q;
+        dm_isq_n = DM_ISQES128_256Q;
+      end
+    endcase
+    if (dim_ncode_s18 != BZ_N128) begin
+      dm_isq_n = dm_isq;
+    end
+  end
+
+  assign dm_sbar_sum = dm_psb_s19 + 36'sd16384;
+  assign dm_dft_sum  = dm_pdf_s19 + 36'sd16384;
+
+  always @(posedge clk) begin
+    if (dim_en) begin
+      dm_psb_s19  <= dm_xm_s18 * $signed({1'b0, dm_isq});
+      dm_pdf_s19  <= dm_xm_s18 * $signed({1'b0, dm_isq_n});
+      dm_xmh_s19  <= dm_xm_s18 * dm_xh_s18;
+
+      dm_sbar_s20 <= dim_zero_s19 ? {BZ_MANT_W{1'b0}} : dm_sbar_sum[BZ_MANT_W+14:15];
+      dm_dft_s20  <= dim_zero_s19 ? {BZ_MANT_W{1'b0}} : dm_dft_sum[BZ_MANT_W+14:15];
+    end
+  end
+
+  assign dim_llr_s12  = dm_llr_s12;
+  assign dim_nsat_s12 = dm_nsat_s12;
+  assign dim_xmh_s19  = dm_xmh_s19;
+  assign dim_sbar_s20 = dm_sbar_s20;
+  assign dim_dft_s20  = dm_dft_s20;
+
+  // Helpers
+  function [BZ_MANT_W-1:0] sat18;
+    input signed [DM_PROD_W-17:0] value;
+    begin
+      if ((&value[DM_PROD_W-17:BZ_MANT_W-1]) || (~|value[DM_PROD_W-17:BZ_MANT_W-1])) begin
+        sat18 = value[BZ_MANT_W-1:0];
+      end else begin
+        sat18 = value[DM_PROD_W-17] ? {1'b1, {(BZ_MANT_W - 1) {1'b0}}} : {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
+      end
+    end
+  endfunction
+
+  function [BZ_LLR_W-1:0] sat8;
+    input signed [BZ_LAMBDA_W-1:0] value;
+    begin
+      if ((&value[BZ_LAMBDA_W-1:BZ_LLR_W-1]) || (~|value[BZ_LAMBDA_W-1:BZ_LLR_W-1])) begin
+        sat8 = value[BZ_LLR_W-1:0];
+      end else begin
+        sat8 = value[BZ_LAMBDA_W-1] ? {1'b1, {(BZ_LLR_W - 1) {1'b0}}} : {1'b0, {(BZ_LLR_W - 1) {1'b1}}};
+      end
+    end
+  endfunction
+
+  // lam above 127 or below -128
+  function lamsat;
+    input [BZ_LAMBDA_W-BZ_LLR_W:0] upper;
+    begin
+      lamsat = !((&upper) || (~|upper));
+    end
+  endfunction
+
+  function signed [DM_XH_W-1:0] signed_by;
+    input neg;
+    input signed [DM_XH_W-1:0] value;
+    begin
+      signed_by = neg ? -value : value;
+    end
+  endfunction
+
+  // sat(T - |lam|, 20) with T never negative
+  function [BZ_LAMBDA_W-1:0] lamstep;
+    input signed [DM_T_W-1:0] tk;
+    input signed [BZ_LAMBDA_W-1:0] lam;
+    reg signed [LAM_SUM_W-1:0] sum;
+    begin
+      if (lam[BZ_LAMBDA_W-1]) begin
+        sum = {tk[DM_T_W-1], tk} + {{(LAM_SUM_W - BZ_LAMBDA_W) {lam[BZ_LAMBDA_W-1]}}, lam};
+      end else begin
+        sum = {tk[DM_T_W-1], tk} - {{(LAM_SUM_W - BZ_LAMBDA_W) {1'b0}}, lam};
+      end
+      if ((&sum[LAM_SUM_W-1:BZ_LAMBDA_W-1]) || (~|sum[LAM_SUM_W-1:BZ_LAMBDA_W-1])) begin
+        lamstep = sum[BZ_LAMBDA_W-1:0];
+      end else begin
+        lamstep = sum[LAM_SUM_W-1] ? {1'b1, {(BZ_LAMBDA_W - 1) {1'b0}}} : {1'b0, {(BZ_LAMBDA_W - 1) {1'b1}}};
+      end
+    end
+  endfunction
+
+  // Saturations among the mb valid LLRs
+  function [DM_NSAT_W-1:0] satcount;
+    input [DM_MB_MAX-1:0] flags;
+    input [1:0] mod;
+    integer j;
+    begin
+      satcount = {DM_NSAT_W{1'b0}};
+      for (j = 0; j < DM_MB_MAX; j = j + 1) begin
+        if (j <= mod && flags[j]) begin
+          satcount = satcount + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+endmodule
