@@ -17,7 +17,7 @@ from bzmodel import ru  # noqa: E402
 from bzmodel import tlm  # noqa: E402
 
 RU_DEFAULTS = dict(late_timeout=600, skew=[0, 0, 0, 0], jitter=0, gap_pct=10, gain_db=[0, 0, 0, 0],
-                   exp_extra=[0, 0, 0, 0], exp_extra_random=0)
+                   exp_extra=[0, 0, 0, 0], exp_extra_random=0, value_shift=[0, 0, 0, 0], line_rate=False)
 
 # Cycles a unit waits, after the frame that a fault made late, before its next
 # frame. It lets the stalled unit's next header reach the combiner first.
@@ -63,7 +63,7 @@ def fault_key(fault):
     return ("z", int(fault["slot"]), int(frame))
 
 
-def apply_faults(units, faults, rng, timeout):
+def apply_faults(units, faults, rng, timeout, skew, jitter):
     long_wait = 3 * timeout
     for fault in faults:
         r = int(fault["unit"])
@@ -84,11 +84,28 @@ def apply_faults(units, faults, rng, timeout):
             junk = [int(w) for w in rng.integers(0, 1 << 63, count, dtype=np.uint64)]
             frame.words[-1:-1] = junk
             frame.last[-1:-1] = [False] * count
+        elif kind == "length":
+            beats = int(fault["beats"])
+            have = len(frame.words) - 1
+            if beats < have:
+                del frame.words[1 + beats:]
+                del frame.last[1 + beats:]
+                frame.last[-1] = True
+            else:
+                frame.words[-1:-1] = [int(w) for w in rng.integers(0, 1 << 63, beats - have, dtype=np.uint64)]
+                frame.last[-1:-1] = [False] * (beats - have)
         elif kind == "omit":
             del frames[i]
         elif kind == "delay":
             frame.delay = int(fault.get("cycles", long_wait))
             frame.late = True
+        elif kind == "hold":
+            frame.delay = int(fault["cycles"])
+        elif kind == "pause":
+            frame.stall_after = int(fault.get("after", 40))
+            frame.stall_cycles = int(fault["cycles"])
+            if not 0 <= frame.stall_after < len(frame.words) - 2:
+                raise ValueError("pause must stop inside the payload, before its last beat")
         elif kind == "stall":
             frame.stall_after = int(fault.get("after", 40))
             frame.stall_cycles = int(fault.get("cycles", long_wait))
@@ -106,20 +123,35 @@ def apply_faults(units, faults, rng, timeout):
             raise ValueError("unknown fault kind {}".format(kind))
         if kind in ("delay", "stall") and max(frame.delay, frame.stall_cycles) < 2 * timeout:
             raise ValueError("a late fault must wait at least twice LATE_TIMEOUT")
+        if kind in ("hold", "pause") and int(fault["cycles"]) + max(skew) + jitter > 3 * timeout // 4:
+            raise ValueError("a hold or pause must end well within LATE_TIMEOUT")
 
-    # A unit that skips a slot is held back until the others' G frame of
-    # that slot has surely timed out, so that its next header meets the
-    # combiner in a known state.
+    # A unit that skips a slot comes back in a known state of the combiner.
+    # By default it returns at the slot boundary: its next header waits until
+    # the others' last frame of the skipped slot has surely timed out, and
+    # the others wait for that header. With "return": "early" it comes back
+    # while the others' G frame of the skipped slot is being discarded.
+    skips = []
     for fault in faults:
         if fault["kind"] != "omit_slot":
             continue
         r = int(fault["unit"])
         si = int(fault["slot"])
+        skips.append((r, si, fault, [f.key for f in units[r] if f.key[0] != "bad" and f.key[1] == si]))
         units[r][:] = [f for f in units[r] if f.key[0] == "bad" or f.key[1] != si]
+    for r, si, fault, skipped in skips:
         other = next(q for q in range(ru.NRU) if q != r)
         nxt = next((f for f in units[r] if f.key[0] != "bad" and f.key[1] > si), None)
-        if nxt is not None:
-            nxt.gate = (other, ("g", si, 0), 0, 2 * timeout + 100)
+        if nxt is None:
+            continue
+        if fault.get("return", "boundary") == "early":
+            nxt.gate = (other, skipped[0], 0, 2 * timeout + 100)
+            continue
+        nxt.gate = (other, skipped[-1], 0, 4 * timeout)
+        for q in range(ru.NRU):
+            keys = [f.key for f in units[q]]
+            if q != r and skipped[-1] in keys and keys.index(skipped[-1]) + 1 < len(keys):
+                units[q][keys.index(skipped[-1]) + 1].gate = (r, nxt.key, 0, GATE_GUARD)
 
 
 def add_gates(units):
@@ -159,6 +191,7 @@ def build(case):
             if opts["exp_extra_random"]:
                 extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
             ent_re, ent_im = ru.partial_gram(data[i].h_re, data[i].h_im, r)
+            ent_re, ent_im = ent_re << opts["value_shift"][r], ent_im << opts["value_shift"][r]
             words, e = ru.g_frame(ent_re, ent_im, tag, extra)
             units[r].append(UnitFrame(("g", i, 0), words, e))
         for b, blk in enumerate(data[i].blocks):
@@ -167,10 +200,11 @@ def build(case):
                 if opts["exp_extra_random"]:
                     extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
                 z_re, z_im = ru.partial_mf(data[i].h_re, data[i].h_im, blk["y_re"], blk["y_im"], r)
+                z_re, z_im = z_re << opts["value_shift"][r], z_im << opts["value_shift"][r]
                 words, e = ru.z_frame(z_re, z_im, tag, b, extra)
                 units[r].append(UnitFrame(("z", i, b), words, e))
 
-    apply_faults(units, case.get("ru_faults", []), rng, timeout)
+    apply_faults(units, case.get("ru_faults", []), rng, timeout, opts["skew"], opts["jitter"])
     add_gates(units)
 
     streams = []
@@ -198,6 +232,17 @@ def cycle_limit(units, res, opts):
     return 2 * total
 
 
+def ru_span(units, opts):
+    """Cycles from the first header to the last TLAST when only the first late frame waits.
+
+    A quarter is added for the random gaps.
+    """
+    beats = max(sum(len(f.words) for f in frames) for frames in units)
+    frames = max(len(frames) for frames in units)
+    wait = opts["late_timeout"] + max(opts["skew"]) + opts["jitter"] * frames
+    return beats + beats // 4 + wait + 100
+
+
 def write(outdir, slots, pushes, units, streams, res, opts, case):
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "desc.txt"), "w") as f:
@@ -211,7 +256,10 @@ def write(outdir, slots, pushes, units, streams, res, opts, case):
     # frame timing: index, delay, stall, and the gate as unit, frame, edge, cycles
     with open(os.path.join(outdir, "timing.txt"), "w") as f:
         f.write("timeout %d\n" % opts["late_timeout"])
+        f.write("cycle_limit %d\n" % cycle_limit(units, res, opts))
         f.write("jitter %d\n" % opts["jitter"])
+        if opts["line_rate"]:
+            f.write("ru_span %d\n" % ru_span(units, opts))
         f.write("gap %d\n" % opts["gap_pct"])
         for r in range(ru.NRU):
             f.write("skew %d %d\n" % (r, opts["skew"][r]))

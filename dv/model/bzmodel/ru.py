@@ -161,12 +161,11 @@ def scale_z(c_re, c_im, e, s):
 # Frames of a received stream
 
 class Frame:
-    def __init__(self, unit, index, words, last_ok):
+    def __init__(self, unit, index, words):
         self.unit = unit
         self.index = index
         self.head = split_header(words[0])
         self.payload = words[1:]
-        self.last_ok = last_ok
 
     @property
     def kind(self):
@@ -185,7 +184,7 @@ def split_frames(unit, beats):
     for last, data in beats:
         words.append(int(data))
         if last:
-            frames.append(Frame(unit, len(frames), words, True))
+            frames.append(Frame(unit, len(frames), words))
             words = []
     if words:
         raise tlm.CaseError("stream of unit {} ends without TLAST".format(unit))
@@ -274,16 +273,9 @@ def run(pushes, streams, late=()):
                     here[r] = frame
                 break
 
-        # z frames of an erased slot are discarded without a check
-        if kind == KIND_Z and gram[si] is None:
-            erased_blocks.add((si, blk))
-            for r in range(NRU):
-                if here[r] is not None:
-                    frame_log.append((r, here[r].index, "slot erased, discarded"))
-                    head[r] += 1
-            continue
-
-        failed = False
+        # The z frames of an erased slot are still checked, and a unit that
+        # misses one of them is counted late again.
+        failed = kind == KIND_Z and gram[si] is None
         for r in range(NRU):
             if here[r] is None or (r, here[r].index) in late:
                 bump("RU_LATE{}".format(r))

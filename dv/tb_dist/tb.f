@@ -1,0 +1,14 @@
+-f rtl/distributed.f
+dv/checkers/bz_chan_chk.sv
+dv/checkers/bz_comb_chk.sv
+dv/checkers/bz_ctrl_chk.sv
+dv/checkers/bz_demap_chk.sv
+dv/checkers/bz_seq_chk.sv
+dv/checkers/bz_solver_chk.sv
+dv/checkers/bz_xform_chk.sv
+dv/tb/bz_tb_apb_master.sv
+dv/tb/bz_tb_llr_sink.sv
+dv/tb/bz_tb_llr_sb.sv
+dv/tb_dist/bz_tbd_pkg.sv
+dv/tb_dist/bz_tbd_ru_src.sv
+dv/tb_dist/bz_tbd.sv
