@@ -114,7 +114,8 @@ def build(case):
     for slot in slots:
         data.append(C.Slot(rng, slot["n"], slot["mask"], slot["mod"], slot["blocks"], snr_db=slot["snr_db"],
                            spread_db=slot["spread_db"], user_db=slot["user_db"], taps=slot["taps"], cp=slot["cp"],
-                           noise_var=slot["noise_var"], clone=slot["clone"]))
+                           noise_var=slot["noise_var"], clone=slot["clone"],
+                           inactive_full=slot.get("inactive_full", False)))
 
     # descriptor pushes
     rejects = {}

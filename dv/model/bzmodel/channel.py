@@ -65,7 +65,7 @@ class Slot:
     """One slot of generated data: channel estimates and its blocks."""
 
     def __init__(self, rng, n, mask, mods, nblk, snr_db=20.0, spread_db=0.0, user_db=None,
-                 taps=3, cp=None, noise_var=None, level=DEFAULT_LEVEL, clone=()):
+                 taps=3, cp=None, noise_var=None, level=DEFAULT_LEVEL, clone=(), inactive_full=False):
         self.n = n
         self.mask = mask
         self.mods = list(mods)
@@ -86,6 +86,12 @@ class Slot:
             resp[:, :, dst] = resp[:, :, src]
         self.h_true = resp * np.sqrt(power * gains)[None, None, :]
         self.h_re, self.h_im = quantize(self.h_true, H_LIMIT)
+        # inactive users' estimates at full scale must not move the block exponent
+        if inactive_full:
+            for u in range(NUSR):
+                if not (mask >> u) & 1:
+                    self.h_re[:, :, u] = H_LIMIT
+                    self.h_im[:, :, u] = -H_LIMIT - 1
         self.blocks = [self._block(rng) for _ in range(nblk)]
 
     def _block(self, rng):
