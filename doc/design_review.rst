@@ -30,7 +30,7 @@ First review
      - critical
      - Three queue cursors (loader, ingress, retire). A block copies the
        ingress entry, with its plane, G buffer and slot tag, into its context.
-     - Top-level case ``b2b_slots``: back-to-back slots that change N,
+     - Top-level case ``slot_switch``: back-to-back slots that change N,
        modulations, mask and passes while the previous slot's last blocks
        iterate.
    * - 2
@@ -42,7 +42,7 @@ First review
        order. Steady order p1(k) p3(k-1) p2(k) p4(k-1), round trip at most
        2,452 cycles.
      - Top-level cases ``throughput`` (full load, latency) and
-       ``passes_drop`` (4 to 1 and 4 to 2 on back-to-back slots) with the
+       ``slot_switch`` (4 to 1 and 4 to 2 on back-to-back slots) with the
        cycle watchdog.
    * - 3
      - Two iteration slots had to hold a block until its final pass was
@@ -59,8 +59,10 @@ First review
        block's sbar and rho.
      - serious
      - Pass 1 forces sbar = 0 and rho = 0 whatever the buffers hold.
-     - Model test of pass 1 against MMSE, and top-level case ``stale_slot``
-       (a block that follows a high-SNR block in the same iteration slot).
+     - Model tests of pass 1 against MMSE with stale sbar and rho, and the
+       top-level cases ``throughput`` and ``slot_switch``, in which every
+       iteration slot is reused by later blocks and all LLRs match the
+       model.
    * - 5
      - Three z buffers left 160 to 620 cycles of margin when a block's beats
        are spread over the block period.
@@ -90,9 +92,9 @@ First review
      - Slot tag and block index in TUSER. The ingress realigns by tag and
        emits the skipped blocks as erased. Radio-unit frames are length
        checked and resynchronized at TLAST.
-     - Top-level cases ``err_ant_lost_tlast``, ``err_ant_extra``,
-       ``err_ant_tag_ahead``. The radio-unit cases belong to the distributed
-       build.
+     - Top-level cases ``err_ant_tlast`` (lost and early TLAST, extra
+       beats) and ``err_ant_tags``, and the distributed cases
+       ``dist_drop_z`` and ``dist_drop_g``.
    * - 9
      - The first APB access after reset met registers still held by the
        reset synchronizer, so the write was lost.
@@ -121,15 +123,15 @@ Second review
      - The late limit also applies to payload progress up to TLAST. On expiry
        the block (or for G the slot) is erased, the others' remainders are
        discarded and the stalled stream is discarded through its next TLAST.
-     - Distributed build (not built yet): test of a unit that stops after 500
-       payload beats.
+     - Distributed case ``dist_stall``: units stop inside a z payload and
+       inside a G payload and come back later.
    * - 2
      - One lost channel TLAST made the loader consume the next slot's packet
        and then meet a tag ahead of its entry, with no rule for it.
      - critical
      - A channel packet whose tag is ahead erases the skipped slots and loads
        its own. A packet whose tag is behind is discarded. Both are counted.
-     - Top-level case ``err_chn_lost_tlast``.
+     - Top-level case ``err_chn_tlast``.
    * - 3
      - A spurious early TLAST left the rest of the block with the old index.
        It was taken as a short next block, and every later block was shifted
@@ -137,14 +139,14 @@ Second review
      - critical
      - A packet whose first beat carries a tag behind the expected one is
        discarded through TLAST and counted, and the cursor stays.
-     - Top-level case ``err_ant_early_tlast``.
+     - Top-level case ``err_ant_spurious``.
    * - 4
      - A damaged partial-G frame erased one block, and the rest of the slot
        used the bad G.
      - serious
      - A G frame of the wrong length erases every block of its slot. Only a z
        frame of the wrong length erases a single block.
-     - Distributed build (not built yet): test of a dropped beat in a G frame.
+     - Distributed case ``dist_drop_g``.
    * - 5
      - A slot with no active users never retired, because a context and a
        descriptor were freed only at a last LLR.
@@ -158,4 +160,4 @@ Second review
        users up to four bits of G and z precision.
      - serious
      - The exponent is taken over the diagonals of active users only.
-     - Top-level case ``inactive_fullscale`` against the model.
+     - Top-level case ``inactive_full`` against the model.
