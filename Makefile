@@ -37,6 +37,7 @@ test: $(TEST_TARGETS)
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
 -include dv/tb_dist/tb.mk
+-include dv/perf/perf.mk
 
 clean:
 	rm -rf $(BUILD)

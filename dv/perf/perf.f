@@ -1,0 +1,2 @@
+-f dv/tb/tb.f
+dv/checkers/bz_perf_chk.sv
