@@ -1,0 +1,907 @@
+// One column of the loaded LDL^H, right-looking. The pivot of column COL is
+// clamped, normalized and inverted, the column of L is scaled from it, and the
+// trailing sums of the factor, of the forward substitution (r and the columns
+// of L^-1) and of the gamma terms take their updates from this column.
+// Every sum stays exact at its full width and is rounded in the column that
+// reads it. The updates share complex multipliers over four phases, so an
+// entry leaves BZ_SOL_COL_LAT stages after stage 0 plus the offset that
+// sol_offset gives it, and the next column takes it at that offset.
+module bz_sol_col (
+    clk,
+    rst_n,
+    col_valid_in,
+    col_p_in,
+    col_x_in,
+    col_l_in,
+    col_v_in,
+    col_t_in,
+    col_lm_in,
+    col_floor_in,
+    col_piv_in,
+    col_valid_out,
+    col_p_out,
+    col_x_out,
+    col_l_out,
+    col_v_out,
+    col_t_out,
+    col_lm_out,
+    col_floor_out,
+    col_piv_out
+);
+  parameter integer COL = 0;
+
+  `include "bz_defs.vh"
+  `include "bz_recip.vh"
+  `include "bz_solver.vh"
+  `include "bz_sol_func.vh"
+
+  localparam integer ACC_W = BZ_SOL_ACC_W;
+  localparam integer CACC_W = BZ_SOL_CACC_W;
+  localparam integer DT_W = ACC_W - BZ_L_FRAC;
+  localparam integer PW = BZ_SOL_PROD_W;
+  localparam integer MW = BZ_MANT_W;
+  localparam integer DW = BZ_SOL_DIAG_W;
+  localparam integer TW = BZ_SOL_TACC_W;
+  localparam integer PJJ = COL * (COL + 1) / 2 + COL;
+  localparam integer XJ = COL * BZ_SOL_NRHS;
+  localparam integer RCP_END = 2 + BZ_RECIP_LAT;
+  localparam integer NPH = 4;
+  localparam integer NMSQ = (COL + NPH - 1) / NPH;
+  localparam integer NL = 2 * (BZ_NUSR - 1 - COL);
+  localparam integer NSC = (NL > COL + 1) ? NL : COL + 1;
+  localparam integer TAIL_W = BZ_SOL_COL_LAT - RCP_END;
+
+  input wire clk;
+  input wire rst_n;
+  input wire col_valid_in;
+  // verilator lint_off UNUSEDSIGNAL  // finished entries are not passed on
+  input wire [BZ_SOL_P_W-1:0] col_p_in;
+  input wire [BZ_SOL_X_W-1:0] col_x_in;
+  input wire [BZ_SOL_L_W-1:0] col_l_in;
+  input wire [BZ_Z_W-1:0] col_v_in;
+  input wire [BZ_SOL_T_W-1:0] col_t_in;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [BZ_SOL_LM_W-1:0] col_lm_in;
+  input wire [DW-1:0] col_floor_in;
+  input wire [BZ_NUSR-1:0] col_piv_in;
+  output wire col_valid_out;
+  output wire [BZ_SOL_P_W-1:0] col_p_out;
+  output wire [BZ_SOL_X_W-1:0] col_x_out;
+  output wire [BZ_SOL_L_W-1:0] col_l_out;
+  output wire [BZ_Z_W-1:0] col_v_out;
+  output wire [BZ_SOL_T_W-1:0] col_t_out;
+  output wire [BZ_SOL_LM_W-1:0] col_lm_out;
+  output wire [DW-1:0] col_floor_out;
+  output wire [BZ_NUSR-1:0] col_piv_out;
+
+  genvar i;
+  genvar jj;
+  genvar c;
+
+  // Valid of every stage, through the reciprocal from stage 2 to 7
+  reg [6:1] col_vld_head_q;
+  reg [TAIL_W-1:0] col_valid_tail_q;
+  wire col_rcp_valid;
+  wire [BZ_SOL_COL_LAT:0] col_vld = {col_valid_tail_q, col_rcp_valid, col_vld_head_q, col_valid_in};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_vld_head_q   <= 6'd0;
+      col_valid_tail_q <= {TAIL_W{1'b0}};
+    end else begin
+      col_vld_head_q   <= {col_vld_head_q[5:1], col_valid_in};
+      col_valid_tail_q <= {col_valid_tail_q[TAIL_W-2:0], col_rcp_valid};
+    end
+  end
+
+  assign col_valid_out = col_vld[BZ_SOL_COL_LAT];
+
+  // Pivot clamp
+  wire signed [DT_W-1:0] col_dt = col_p_in[PJJ*CACC_W+BZ_L_FRAC+:DT_W];
+  wire signed [DT_W-1:0] col_floor_ext = {{(DT_W - DW) {1'b0}}, col_floor_in};
+  wire col_low = col_dt < col_floor_ext;
+  wire col_high = !col_dt[DT_W-1] && (|col_dt[DT_W-2:DW]);
+
+  reg [DW-1:0] col_d_s1;
+  reg [BZ_NUSR-1:0] col_piv_s1;
+
+  always @(posedge clk) begin
+    if (col_low) begin
+      col_d_s1 <= col_floor_in;
+    end else if (col_high) begin
+      col_d_s1 <= {DW{1'b1}};
+    end else begin
+      col_d_s1 <= col_dt[DW-1:0];
+    end
+    col_piv_s1 <= col_piv_in | ({{(BZ_NUSR - 1) {1'b0}}, col_low} << COL);
+  end
+
+  // Normalize the pivot
+  reg [4:0] col_lz;
+  integer k;
+
+  always @(*) begin
+    col_lz = 5'd0;
+    for (k = 0; k < DW; k = k + 1) begin
+      if (col_d_s1[k]) begin
+        col_lz = 5'd16 - k[4:0];
+      end
+    end
+  end
+
+  reg [DW-1:0] col_nm_s2;
+  reg [BZ_FE_W-1:0] col_ne_s2;
+
+  always @(posedge clk) begin
+    col_nm_s2 <= col_d_s1 << col_lz;
+    col_ne_s2 <= 8'd0 - {3'd0, col_lz};
+  end
+
+  // Reciprocal of the pivot
+  wire [BZ_FM_W-1:0] col_ym_s7;
+  wire [BZ_FE_W-1:0] col_ye_s7;
+
+  bz_recip u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcp_in_valid(col_vld[2]),
+      .rcp_in_m(col_nm_s2),
+      .rcp_in_e(col_ne_s2),
+      .rcp_out_valid(col_rcp_valid),
+      .rcp_out_m(col_ym_s7),
+      .rcp_out_e(col_ye_s7)
+  );
+
+  // Shifts f - 1 of the rounding by -ye - 12 (L, a) and -ye - 14 (v)
+  reg [4:0] col_shl_s8;
+  reg [4:0] col_shv_s8;
+  wire [BZ_FE_W-1:0] col_ye_inv = ~col_ye_s7;
+  // verilator lint_off UNUSEDSIGNAL  // the shifts lie in 2 to 21
+  wire [BZ_FE_W-1:0] col_shl_full = col_ye_inv - 8'd12;
+  wire [BZ_FE_W-1:0] col_shv_full = col_ye_inv - 8'd14;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    col_shl_s8 <= col_shl_full[4:0];
+    col_shv_s8 <= col_shv_full[4:0];
+  end
+
+  wire [MW-1:0] col_ymx = {1'b0, col_ym_s7};
+
+  // Loading values and floor travel along
+  wire [BZ_SOL_LM_W-1:0] col_lm_s7;
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_LM_W),
+      .DEPTH(7)
+  ) u_lm_dly7 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[0]),
+      .hold_in(col_lm_in),
+      .hold_out(col_lm_s7)
+  );
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_LM_W),
+      .DEPTH(BZ_SOL_COL_LAT - 7)
+  ) u_lm_dly12 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[7]),
+      .hold_in(col_lm_s7),
+      .hold_out(col_lm_out)
+  );
+
+  bz_sol_hold #(
+      .WIDTH(DW),
+      .DEPTH(BZ_SOL_COL_LAT)
+  ) u_floor_dly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[0]),
+      .hold_in(col_floor_in),
+      .hold_out(col_floor_out)
+  );
+
+  bz_sol_hold #(
+      .WIDTH(BZ_NUSR),
+      .DEPTH(BZ_SOL_COL_LAT - 1)
+  ) u_piv_dly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[1]),
+      .hold_in(col_piv_s1),
+      .hold_out(col_piv_out)
+  );
+
+  // Column of uu below the pivot
+  // verilator lint_off UNUSEDSIGNAL  // rows at and above the pivot are empty
+  wire [BZ_NUSR*BZ_CPLX_W-1:0] col_uu_s6;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [BZ_NUSR*BZ_CPLX_W-1:0] col_uu_s10;
+
+  generate
+    for (i = COL + 1; i < BZ_NUSR; i = i + 1) begin : g_uu
+      localparam integer PIJ = i * (i + 1) / 2 + COL;
+      wire [ACC_W-1:0] acc_re = col_p_in[PIJ*CACC_W+:ACC_W];
+      wire [ACC_W-1:0] acc_im = col_p_in[PIJ*CACC_W+ACC_W+:ACC_W];
+      reg [MW-1:0] uu_re_s1;
+      reg [MW-1:0] uu_im_s1;
+
+      always @(posedge clk) begin
+        uu_re_s1 <= sol_sat18({{(48 - DT_W) {acc_re[ACC_W-1]}}, acc_re[ACC_W-1:BZ_L_FRAC]});
+        uu_im_s1 <= sol_sat18({{(48 - DT_W) {acc_im[ACC_W-1]}}, acc_im[ACC_W-1:BZ_L_FRAC]});
+      end
+
+      bz_sol_hold #(
+          .WIDTH(2 * MW),
+          .DEPTH(5)
+      ) u_uu_dly6 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .hold_in_valid(col_vld[1]),
+          .hold_in({uu_im_s1, uu_re_s1}),
+          .hold_out(col_uu_s6[i*BZ_CPLX_W+:BZ_CPLX_W])
+      );
+
+      bz_sol_hold #(
+          .WIDTH(2 * MW),
+          .DEPTH(4)
+      ) u_uu_dly10 (
+          .clk(clk),
+          .rst_n(rst_n),
+          .hold_in_valid(col_vld[6]),
+          .hold_in(col_uu_s6[i*BZ_CPLX_W+:BZ_CPLX_W]),
+          .hold_out(col_uu_s10[i*BZ_CPLX_W+:BZ_CPLX_W])
+      );
+    end
+
+    for (i = 0; i <= COL; i = i + 1) begin : g_uunone
+      assign col_uu_s6[i*BZ_CPLX_W+:BZ_CPLX_W]  = {BZ_CPLX_W{1'b0}};
+      assign col_uu_s10[i*BZ_CPLX_W+:BZ_CPLX_W] = {BZ_CPLX_W{1'b0}};
+    end
+  endgenerate
+
+  // Row COL of the forward substitution: w and L^-1
+  // verilator lint_off UNUSEDSIGNAL  // L^-1 has no columns right of the pivot yet
+  wire [BZ_SOL_NRHS*BZ_CPLX_W-1:0] col_xrow_s1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [BZ_SOL_NRHS*BZ_CPLX_W-1:0] col_xrow_s10;
+
+  generate
+    for (c = 0; c < BZ_SOL_NRHS; c = c + 1) begin : g_xrow
+      if (c < COL || c == BZ_SOL_RHS_R) begin : g_used
+        wire [ACC_W-1:0] acc_re = col_x_in[(XJ+c)*CACC_W+:ACC_W];
+        wire [ACC_W-1:0] acc_im = col_x_in[(XJ+c)*CACC_W+ACC_W+:ACC_W];
+        reg [MW-1:0] x_re_s1;
+        reg [MW-1:0] x_im_s1;
+
+        // Held for the squares of L^-1, which take four cycles
+        always @(posedge clk) begin
+          if (col_valid_in) begin
+            x_re_s1 <= sol_sat18({{(48 - DT_W) {acc_re[ACC_W-1]}}, acc_re[ACC_W-1:BZ_L_FRAC]});
+            x_im_s1 <= sol_sat18({{(48 - DT_W) {acc_im[ACC_W-1]}}, acc_im[ACC_W-1:BZ_L_FRAC]});
+          end
+        end
+
+        assign col_xrow_s1[c*BZ_CPLX_W+:BZ_CPLX_W] = {x_im_s1, x_re_s1};
+
+        bz_sol_hold #(
+            .WIDTH(BZ_CPLX_W),
+            .DEPTH(9)
+        ) u_x_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[1]),
+            .hold_in({x_im_s1, x_re_s1}),
+            .hold_out(col_xrow_s10[c*BZ_CPLX_W+:BZ_CPLX_W])
+        );
+      end else begin : g_unused
+        assign col_xrow_s1[c*BZ_CPLX_W+:BZ_CPLX_W]  = {BZ_CPLX_W{1'b0}};
+        assign col_xrow_s10[c*BZ_CPLX_W+:BZ_CPLX_W] = {BZ_CPLX_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // w for the diagonal scaling
+  wire [2*MW-1:0] col_w_s8;
+
+  bz_sol_hold #(
+      .WIDTH(2 * MW),
+      .DEPTH(7)
+  ) u_w_dly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[1]),
+      .hold_in(col_xrow_s1[BZ_SOL_RHS_R*BZ_CPLX_W+:BZ_CPLX_W]),
+      .hold_out(col_w_s8)
+  );
+
+  // Scaling by 1 / d on shared multipliers, operands registered in stage
+  // 6 + p: the column of L in phase 0, a = Lm / d in phase 1 and v = w / d in
+  // phase 2. The reciprocal holds its result, so ym stays put for all three.
+  wire [BZ_NUSR*BZ_CPLX_W-1:0] col_lnew_s10;
+  // verilator lint_off UNUSEDSIGNAL  // gamma terms stop at the pivot column
+  wire [BZ_NUSR*DW-1:0] col_a_s11;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [BZ_CPLX_W-1:0] col_v_s12;
+  wire [4:0] col_sh_s8 = col_vld[10] ? col_shv_s8 : col_shl_s8;
+
+  generate
+    for (i = 0; i < NSC; i = i + 1) begin : g_scale
+      wire [MW-1:0] op_l;
+      wire [MW-1:0] op_a;
+      wire [MW-1:0] op_v;
+      reg [MW-1:0] op_q;
+      reg signed [PW-1:0] prod_q;
+
+      if (i < NL) begin : g_l
+        assign op_l = col_uu_s6[(COL+1+i/2)*BZ_CPLX_W+(i%2)*MW+:MW];
+      end else begin : g_nol
+        assign op_l = {MW{1'b0}};
+      end
+
+      if (i <= COL) begin : g_a
+        assign op_a = {1'b0, col_lm_s7[i*DW+:DW]};
+      end else begin : g_noa
+        assign op_a = {MW{1'b0}};
+      end
+
+      if (i < 2) begin : g_v
+        assign op_v = col_w_s8[i*MW+:MW];
+      end else begin : g_nov
+        assign op_v = {MW{1'b0}};
+      end
+
+      always @(posedge clk) begin
+        op_q <= ({MW{col_vld[6]}} & op_l) | ({MW{col_vld[7]}} & op_a) | ({MW{col_vld[8]}} & op_v);
+      end
+
+      always @(posedge clk) begin
+        prod_q <= $signed(op_q) * $signed(col_ymx);
+      end
+
+      if (i < NL || i < 2) begin : g_sat
+        wire [MW-1:0] out;
+
+        bz_sol_shrnd #(
+            .IN_W (PW),
+            .OUT_W(MW),
+            .USAT (0)
+        ) u_shrnd (
+            .clk(clk),
+            .shr_in(prod_q),
+            .shr_shm1(col_sh_s8),
+            .shr_out(out)
+        );
+
+        if (i < NL) begin : g_lout
+          assign col_lnew_s10[(COL+1+i/2)*BZ_CPLX_W+(i%2)*MW+:MW] = out;
+        end
+
+        if (i < 2) begin : g_vout
+          assign col_v_s12[i*MW+:MW] = out;
+        end
+      end
+
+      if (i <= COL) begin : g_usat
+        bz_sol_shrnd #(
+            .IN_W (PW),
+            .OUT_W(DW),
+            .USAT (1)
+        ) u_shrnd (
+            .clk(clk),
+            .shr_in(prod_q),
+            .shr_shm1(col_sh_s8),
+            .shr_out(col_a_s11[i*DW+:DW])
+        );
+      end
+    end
+
+    for (i = 0; i <= COL; i = i + 1) begin : g_lnone
+      assign col_lnew_s10[i*BZ_CPLX_W+:BZ_CPLX_W] = {BZ_CPLX_W{1'b0}};
+    end
+
+    for (i = COL + 1; i < BZ_NUSR; i = i + 1) begin : g_anone
+      assign col_a_s11[i*DW+:DW] = {DW{1'b0}};
+    end
+  endgenerate
+
+  // |Mi[COL][c]|^2 = usat(rnd(re^2 + im^2, 12), 17), with user c in phase
+  // c % 4 (operands in stage 1 + c % 4) on multiplier pair c / 4
+  // verilator lint_off UNUSEDSIGNAL  // the spare entry keeps column 0 legal
+  wire [(NMSQ+1)*DW-1:0] col_msq_pool;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign col_msq_pool[NMSQ*DW+:DW] = {DW{1'b0}};
+
+  generate
+    for (jj = 0; jj < NMSQ; jj = jj + 1) begin : g_msq_pool
+      reg [BZ_CPLX_W-1:0] mi_sel;
+      reg [BZ_CPLX_W-1:0] mi_q;
+      reg signed [PW-1:0] sq_re_q;
+      reg signed [PW-1:0] sq_im_q;
+      // verilator lint_off UNUSEDSIGNAL  // low bits are rounded away
+      reg [PW:0] sum_q;
+      // verilator lint_on UNUSEDSIGNAL
+      reg [DW-1:0] msq_q;
+      integer ph;
+
+      always @(*) begin
+        mi_sel = {BZ_CPLX_W{1'b0}};
+        for (ph = 0; ph < NPH; ph = ph + 1) begin
+          if (jj * NPH + ph < COL) begin
+            mi_sel = mi_sel | ({BZ_CPLX_W{col_vld[1+ph]}} & col_xrow_s1[(jj*NPH+ph)*BZ_CPLX_W+:BZ_CPLX_W]);
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        mi_q <= mi_sel;
+      end
+
+      always @(posedge clk) begin
+        sq_re_q <= $signed(mi_q[MW-1:0]) * $signed(mi_q[MW-1:0]);
+        sq_im_q <= $signed(mi_q[2*MW-1:MW]) * $signed(mi_q[2*MW-1:MW]);
+      end
+
+      always @(posedge clk) begin
+        sum_q <= {1'b0, sq_re_q} + {1'b0, sq_im_q} + {{(PW + 1 - 12) {1'b0}}, BZ_SOL_HALF12};
+      end
+
+      always @(posedge clk) begin
+        msq_q <= sol_usat17({{(48 - (PW + 1 - BZ_L_FRAC)) {1'b0}}, sum_q[PW:BZ_L_FRAC]});
+      end
+
+      assign col_msq_pool[jj*DW+:DW] = msq_q;
+    end
+  endgenerate
+
+  // Squares of L^-1 moved to stage 11 + c % 4, where their gamma products run
+  // verilator lint_off UNUSEDSIGNAL  // gamma terms stop at the pivot column
+  wire [BZ_NUSR*DW-1:0] col_msq_ph;
+  // verilator lint_on UNUSEDSIGNAL
+
+  generate
+    for (c = 0; c < BZ_NUSR; c = c + 1) begin : g_gam
+      if (c < COL) begin : g_msq
+        bz_sol_hold #(
+            .WIDTH(DW),
+            .DEPTH(6)
+        ) u_msq_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[5+c%NPH]),
+            .hold_in(col_msq_pool[(c/NPH)*DW+:DW]),
+            .hold_out(col_msq_ph[c*DW+:DW])
+        );
+      end else begin : g_nomsq
+        assign col_msq_ph[c*DW+:DW] = {DW{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Operands of the four update phases, stages 10 to 13
+  localparam integer NCM = sol_ncm(COL);
+
+  // verilator lint_off UNUSEDSIGNAL  // late phases and column 7 use few taps
+  wire [NPH*BZ_NUSR*BZ_CPLX_W-1:0] col_uu_tap;
+  wire [NPH*BZ_NUSR*BZ_CPLX_W-1:0] col_l_tap;
+  wire [NPH*BZ_SOL_NRHS*BZ_CPLX_W-1:0] col_x_tap;
+  wire [NPH-1:0] col_phase_sel = col_vld[13:10];
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign col_uu_tap[0+:BZ_NUSR*BZ_CPLX_W] = col_uu_s10;
+  assign col_l_tap[0+:BZ_NUSR*BZ_CPLX_W] = col_lnew_s10;
+  assign col_x_tap[0+:BZ_SOL_NRHS*BZ_CPLX_W] = col_xrow_s10;
+
+  // Phases 1 to 3 read one copy held from stage 10
+  wire [2*BZ_NUSR*BZ_CPLX_W+BZ_SOL_NRHS*BZ_CPLX_W-1:0] col_tap_held;
+
+  bz_sol_hold #(
+      .WIDTH(2 * BZ_NUSR * BZ_CPLX_W + BZ_SOL_NRHS * BZ_CPLX_W),
+      .DEPTH(1)
+  ) u_tap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[10]),
+      .hold_in({col_xrow_s10, col_lnew_s10, col_uu_s10}),
+      .hold_out(col_tap_held)
+  );
+
+  generate
+    for (c = 1; c < NPH; c = c + 1) begin : g_tap
+      assign {
+        col_x_tap[c*BZ_SOL_NRHS*BZ_CPLX_W+:BZ_SOL_NRHS*BZ_CPLX_W],
+        col_l_tap[c*BZ_NUSR*BZ_CPLX_W+:BZ_NUSR*BZ_CPLX_W],
+        col_uu_tap[c*BZ_NUSR*BZ_CPLX_W+:BZ_NUSR*BZ_CPLX_W]
+      } = col_tap_held;
+    end
+  endgenerate
+
+  // Shared complex multipliers. Subcarriers are at least four cycles apart,
+  // so exactly one phase is live in any cycle and its valid selects the
+  // operands, which get a register of their own ahead of the products.
+  // Factor jobs form a conj(b) and substitution jobs a b, both from the same
+  // four products.
+  // verilator lint_off UNUSEDSIGNAL  // the spare entry keeps column 7 legal
+  wire [(NCM+1)*4*PW-1:0] col_cm_prod;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign col_cm_prod[NCM*4*PW+:4*PW] = {4 * PW{1'b0}};
+
+  generate
+    for (jj = 0; jj < NCM; jj = jj + 1) begin : g_cm
+      wire [NPH*2*BZ_CPLX_W-1:0] opnd;
+      reg [BZ_CPLX_W-1:0] a_sel;
+      reg [BZ_CPLX_W-1:0] b_sel;
+      reg [BZ_CPLX_W-1:0] a_q;
+      reg [BZ_CPLX_W-1:0] b_q;
+      reg signed [PW-1:0] rr_q;
+      reg signed [PW-1:0] ii_q;
+      reg signed [PW-1:0] ri_q;
+      reg signed [PW-1:0] ir_q;
+      integer ph;
+
+      for (c = 0; c < NPH; c = c + 1) begin : g_phase
+        localparam integer JOB = sol_job(COL, c * NCM + jj);
+        localparam integer KIND = JOB / 256;
+        localparam integer ROW = (JOB / 16) % 16;
+        localparam integer IDX = JOB % 16;
+        if (JOB < 0) begin : g_idle
+          assign opnd[c*2*BZ_CPLX_W+:2*BZ_CPLX_W] = {2 * BZ_CPLX_W{1'b0}};
+        end else if (KIND == BZ_SOL_KIND_P) begin : g_fac
+          assign opnd[c*2*BZ_CPLX_W+:2*BZ_CPLX_W] = {
+            col_l_tap[(c*BZ_NUSR+IDX)*BZ_CPLX_W+:BZ_CPLX_W],
+            col_uu_tap[(c*BZ_NUSR+ROW)*BZ_CPLX_W+:BZ_CPLX_W]
+          };
+        end else begin : g_sub
+          assign opnd[c*2*BZ_CPLX_W+:2*BZ_CPLX_W] = {
+            col_x_tap[(c*BZ_SOL_NRHS+IDX)*BZ_CPLX_W+:BZ_CPLX_W],
+            col_l_tap[(c*BZ_NUSR+ROW)*BZ_CPLX_W+:BZ_CPLX_W]
+          };
+        end
+      end
+
+      always @(*) begin
+        a_sel = {BZ_CPLX_W{1'b0}};
+        b_sel = {BZ_CPLX_W{1'b0}};
+        for (ph = 0; ph < NPH; ph = ph + 1) begin
+          a_sel = a_sel | ({BZ_CPLX_W{col_phase_sel[ph]}} & opnd[ph*2*BZ_CPLX_W+:BZ_CPLX_W]);
+          b_sel = b_sel | ({BZ_CPLX_W{col_phase_sel[ph]}} & opnd[ph*2*BZ_CPLX_W+BZ_CPLX_W+:BZ_CPLX_W]);
+        end
+      end
+
+      always @(posedge clk) begin
+        a_q <= a_sel;
+        b_q <= b_sel;
+      end
+
+      always @(posedge clk) begin
+        rr_q <= $signed(a_q[MW-1:0]) * $signed(b_q[MW-1:0]);
+        ii_q <= $signed(a_q[2*MW-1:MW]) * $signed(b_q[2*MW-1:MW]);
+        ri_q <= $signed(a_q[MW-1:0]) * $signed(b_q[2*MW-1:MW]);
+        ir_q <= $signed(a_q[2*MW-1:MW]) * $signed(b_q[MW-1:0]);
+      end
+
+      assign col_cm_prod[jj*4*PW+:4*PW] = {ir_q, ri_q, ii_q, rr_q};
+    end
+  endgenerate
+
+  // Trailing factor update P[i][jj] -= uu[i][COL] conj(l[jj][COL]). An entry
+  // arrives at the offset the previous column gave it and leaves at its own.
+  generate
+    for (i = 0; i < BZ_NUSR; i = i + 1) begin : g_prow
+      for (jj = 0; jj <= i; jj = jj + 1) begin : g_pcol
+        localparam integer PIJ = i * (i + 1) / 2 + jj;
+        if (jj > COL) begin : g_upd
+          localparam integer JOB = sol_slot(COL, BZ_SOL_KIND_P, i, jj);
+          localparam integer CM = JOB % NCM;
+          localparam integer PH = JOB / NCM;
+          localparam integer PH_IN = sol_offset(COL - 1, BZ_SOL_KIND_P, i, jj);
+          localparam integer ALIGN = BZ_SOL_COL_LAT + sol_offset(
+              COL, BZ_SOL_KIND_P, i, jj
+          ) - 13 - PH;
+          // verilator lint_off UNUSEDSIGNAL  // the diagonal sum is real
+          wire [CACC_W-1:0] p_dly;
+          // verilator lint_on UNUSEDSIGNAL
+          wire [4*PW-1:0] prod = col_cm_prod[CM*4*PW+:4*PW];
+          wire signed [ACC_W-1:0] rr_ext = {{(ACC_W - PW) {prod[PW-1]}}, prod[PW-1:0]};
+          wire signed [ACC_W-1:0] ii_ext = {{(ACC_W - PW) {prod[2*PW-1]}}, prod[2*PW-1:PW]};
+          reg signed [ACC_W-1:0] re_q;
+
+          bz_sol_hold #(
+              .WIDTH  (CACC_W),
+              .DEPTH  (12 + PH - PH_IN),
+              .OUT_REG(1)
+          ) u_p_dly (
+              .clk(clk),
+              .rst_n(rst_n),
+              .hold_in_valid(col_vld[PH_IN]),
+              .hold_in(col_p_in[PIJ*CACC_W+:CACC_W]),
+              .hold_out(p_dly)
+          );
+
+          always @(posedge clk) begin
+            re_q <= $signed(p_dly[ACC_W-1:0]) - rr_ext - ii_ext;
+          end
+
+          if (jj < i) begin : g_off
+            wire signed [ACC_W-1:0] ri_ext = {{(ACC_W - PW) {prod[3*PW-1]}}, prod[3*PW-1:2*PW]};
+            wire signed [ACC_W-1:0] ir_ext = {{(ACC_W - PW) {prod[4*PW-1]}}, prod[4*PW-1:3*PW]};
+            reg signed  [ACC_W-1:0] im_q;
+
+            always @(posedge clk) begin
+              im_q <= $signed(p_dly[CACC_W-1:ACC_W]) - ir_ext + ri_ext;
+            end
+
+            bz_sol_delay #(
+                .WIDTH(CACC_W),
+                .DEPTH(ALIGN)
+            ) u_align (
+                .clk(clk),
+                .dly_in({im_q, re_q}),
+                .dly_out(col_p_out[PIJ*CACC_W+:CACC_W])
+            );
+          end else begin : g_diag
+            assign col_p_out[PIJ*CACC_W+ACC_W+:ACC_W] = {ACC_W{1'b0}};
+
+            bz_sol_delay #(
+                .WIDTH(ACC_W),
+                .DEPTH(ALIGN)
+            ) u_align (
+                .clk(clk),
+                .dly_in(re_q),
+                .dly_out(col_p_out[PIJ*CACC_W+:ACC_W])
+            );
+          end
+        end else begin : g_done
+          assign col_p_out[PIJ*CACC_W+:CACC_W] = {CACC_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // Forward substitution update X[i][c] -= l[i][COL] x[COL][c], and the new
+  // column COL of L^-1, which starts from x[COL][COL] = 1.0
+  generate
+    for (i = 0; i < BZ_NUSR; i = i + 1) begin : g_xupd
+      for (c = 0; c < BZ_SOL_NRHS; c = c + 1) begin : g_rhs
+        localparam integer XIC = i * BZ_SOL_NRHS + c;
+        if (i > COL && (c < COL || c == BZ_SOL_RHS_R)) begin : g_upd
+          localparam integer JOB = sol_slot(COL, BZ_SOL_KIND_X, i, c);
+          localparam integer CM = JOB % NCM;
+          localparam integer PH = JOB / NCM;
+          localparam integer PH_IN = sol_offset(COL - 1, BZ_SOL_KIND_X, i, c);
+          localparam integer ALIGN = BZ_SOL_COL_LAT + sol_offset(
+              COL, BZ_SOL_KIND_X, i, c
+          ) - 13 - PH;
+          wire [CACC_W-1:0] x_dly;
+          wire [4*PW-1:0] prod = col_cm_prod[CM*4*PW+:4*PW];
+          wire signed [ACC_W-1:0] rr_ext = {{(ACC_W - PW) {prod[PW-1]}}, prod[PW-1:0]};
+          wire signed [ACC_W-1:0] ii_ext = {{(ACC_W - PW) {prod[2*PW-1]}}, prod[2*PW-1:PW]};
+          wire signed [ACC_W-1:0] ri_ext = {{(ACC_W - PW) {prod[3*PW-1]}}, prod[3*PW-1:2*PW]};
+          wire signed [ACC_W-1:0] ir_ext = {{(ACC_W - PW) {prod[4*PW-1]}}, prod[4*PW-1:3*PW]};
+          reg signed [ACC_W-1:0] re_q;
+          reg signed [ACC_W-1:0] im_q;
+
+          bz_sol_hold #(
+              .WIDTH  (CACC_W),
+              .DEPTH  (12 + PH - PH_IN),
+              .OUT_REG(1)
+          ) u_x_dly (
+              .clk(clk),
+              .rst_n(rst_n),
+              .hold_in_valid(col_vld[PH_IN]),
+              .hold_in(col_x_in[XIC*CACC_W+:CACC_W]),
+              .hold_out(x_dly)
+          );
+
+          always @(posedge clk) begin
+            re_q <= $signed(x_dly[ACC_W-1:0]) - rr_ext + ii_ext;
+            im_q <= $signed(x_dly[CACC_W-1:ACC_W]) - ri_ext - ir_ext;
+          end
+
+          bz_sol_delay #(
+              .WIDTH(CACC_W),
+              .DEPTH(ALIGN)
+          ) u_align (
+              .clk(clk),
+              .dly_in({im_q, re_q}),
+              .dly_out(col_x_out[XIC*CACC_W+:CACC_W])
+          );
+        end else if (i > COL && c == COL) begin : g_new
+          wire [BZ_CPLX_W-1:0] l_last = col_l_tap[((BZ_SOL_COL_LAT-11)*BZ_NUSR+i)*BZ_CPLX_W+:BZ_CPLX_W];
+          reg [MW:0] neg_re_q;
+          reg [MW:0] neg_im_q;
+
+          always @(posedge clk) begin
+            neg_re_q <= {(MW + 1) {1'b0}} - {l_last[MW-1], l_last[MW-1:0]};
+            neg_im_q <= {(MW + 1) {1'b0}} - {l_last[2*MW-1], l_last[2*MW-1:MW]};
+          end
+
+          assign col_x_out[XIC*CACC_W+:CACC_W] = {
+            {(DT_W - MW - 1) {neg_im_q[MW]}},
+            neg_im_q,
+            BZ_SOL_HALF12,
+            {(DT_W - MW - 1) {neg_re_q[MW]}},
+            neg_re_q,
+            BZ_SOL_HALF12
+          };
+        end else begin : g_none
+          assign col_x_out[XIC*CACC_W+:CACC_W] = {CACC_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // Gamma products a[COL][c] |Mi[COL][c]|^2, user c in phase c % 4 on
+  // multiplier c / 4, operands registered in stage 11 + c % 4
+  // verilator lint_off UNUSEDSIGNAL  // column 0 has no gamma products
+  wire [ BZ_NUSR*DW-1:0] col_a_ph;
+  wire [(NMSQ+1)*PW-1:0] col_tp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign col_tp[NMSQ*PW+:PW] = {PW{1'b0}};
+
+  generate
+    for (c = 0; c < BZ_NUSR; c = c + 1) begin : g_aph
+      if (c < COL && c % NPH != 0) begin : g_hold
+        bz_sol_hold #(
+            .WIDTH(DW),
+            .DEPTH(c % NPH)
+        ) u_a_hold (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[11]),
+            .hold_in(col_a_s11[c*DW+:DW]),
+            .hold_out(col_a_ph[c*DW+:DW])
+        );
+      end else begin : g_direct
+        assign col_a_ph[c*DW+:DW] = col_a_s11[c*DW+:DW];
+      end
+    end
+
+    for (jj = 0; jj < NMSQ; jj = jj + 1) begin : g_tmul
+      reg [DW-1:0] a_sel;
+      reg [DW-1:0] m_sel;
+      reg [DW-1:0] a_q;
+      reg [DW-1:0] m_q;
+      reg [PW-1:0] tp_q;
+      integer ph;
+
+      always @(*) begin
+        a_sel = {DW{1'b0}};
+        m_sel = {DW{1'b0}};
+        for (ph = 0; ph < NPH; ph = ph + 1) begin
+          if (jj * NPH + ph < COL) begin
+            a_sel = a_sel | ({DW{col_vld[11+ph]}} & col_a_ph[(jj*NPH+ph)*DW+:DW]);
+            m_sel = m_sel | ({DW{col_vld[11+ph]}} & col_msq_ph[(jj*NPH+ph)*DW+:DW]);
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        a_q <= a_sel;
+        m_q <= m_sel;
+      end
+
+      always @(posedge clk) begin
+        tp_q <= $signed({1'b0, a_q}) * $signed({1'b0, m_q});
+      end
+
+      assign col_tp[jj*PW+:PW] = tp_q;
+    end
+  endgenerate
+
+  // Gamma sums t[c] += a[COL][c] |Mi[COL][c]|^2, with |Mi[c][c]|^2 = 1.0.
+  // The sum of user c leaves c % 4 stages late.
+  generate
+    for (c = 0; c < BZ_NUSR; c = c + 1) begin : g_tacc
+      if (c < COL) begin : g_upd
+        localparam integer PH = c % NPH;
+        localparam integer OFS_IN = sol_t_offset(COL - 1, c);
+        wire [TW-1:0] t_dly;
+        reg  [TW-1:0] t_q;
+
+        bz_sol_hold #(
+            .WIDTH(TW),
+            .DEPTH(13 + PH - OFS_IN)
+        ) u_t_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[OFS_IN]),
+            .hold_in(col_t_in[c*TW+:TW]),
+            .hold_out(t_dly)
+        );
+
+        always @(posedge clk) begin
+          t_q <= t_dly + {{(TW - PW) {1'b0}}, col_tp[(c/NPH)*PW+:PW]};
+        end
+
+        assign col_t_out[c*TW+:TW] = t_q;
+      end else if (c == COL) begin : g_new
+        wire [DW-1:0] a_out;
+
+        bz_sol_hold #(
+            .WIDTH(DW),
+            .DEPTH(BZ_SOL_COL_LAT - 11)
+        ) u_a_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[11]),
+            .hold_in(col_a_s11[c*DW+:DW]),
+            .hold_out(a_out)
+        );
+
+        assign col_t_out[c*TW+:TW] = {{(TW - DW - 12) {1'b0}}, a_out, BZ_SOL_HALF7};
+      end else begin : g_none
+        assign col_t_out[c*TW+:TW] = {TW{1'b0}};
+      end
+    end
+  endgenerate
+
+  // L and v gathered for the back substitution
+  generate
+    for (i = 1; i < BZ_NUSR; i = i + 1) begin : g_lout
+      for (jj = 0; jj < i; jj = jj + 1) begin : g_lcol
+        localparam integer LIJ = i * (i - 1) / 2 + jj;
+        if (jj < COL) begin : g_old
+          bz_sol_hold #(
+              .WIDTH(BZ_CPLX_W),
+              .DEPTH(BZ_SOL_COL_LAT)
+          ) u_l_dly (
+              .clk(clk),
+              .rst_n(rst_n),
+              .hold_in_valid(col_vld[0]),
+              .hold_in(col_l_in[LIJ*BZ_CPLX_W+:BZ_CPLX_W]),
+              .hold_out(col_l_out[LIJ*BZ_CPLX_W+:BZ_CPLX_W])
+          );
+        end else if (jj == COL) begin : g_new
+          bz_sol_hold #(
+              .WIDTH(BZ_CPLX_W),
+              .DEPTH(BZ_SOL_COL_LAT - 10)
+          ) u_l_dly (
+              .clk(clk),
+              .rst_n(rst_n),
+              .hold_in_valid(col_vld[10]),
+              .hold_in(col_lnew_s10[i*BZ_CPLX_W+:BZ_CPLX_W]),
+              .hold_out(col_l_out[LIJ*BZ_CPLX_W+:BZ_CPLX_W])
+          );
+        end else begin : g_none
+          assign col_l_out[LIJ*BZ_CPLX_W+:BZ_CPLX_W] = {BZ_CPLX_W{1'b0}};
+        end
+      end
+    end
+
+    for (i = 0; i < BZ_NUSR; i = i + 1) begin : g_vout
+      if (i < COL) begin : g_old
+        bz_sol_hold #(
+            .WIDTH(BZ_CPLX_W),
+            .DEPTH(BZ_SOL_COL_LAT)
+        ) u_v_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[0]),
+            .hold_in(col_v_in[i*BZ_CPLX_W+:BZ_CPLX_W]),
+            .hold_out(col_v_out[i*BZ_CPLX_W+:BZ_CPLX_W])
+        );
+      end else if (i == COL) begin : g_new
+        bz_sol_hold #(
+            .WIDTH(BZ_CPLX_W),
+            .DEPTH(BZ_SOL_COL_LAT - 12)
+        ) u_v_dly (
+            .clk(clk),
+            .rst_n(rst_n),
+            .hold_in_valid(col_vld[12]),
+            .hold_in(col_v_s12),
+            .hold_out(col_v_out[i*BZ_CPLX_W+:BZ_CPLX_W])
+        );
+      end else begin : g_none
+        assign col_v_out[i*BZ_CPLX_W+:BZ_CPLX_W] = {BZ_CPLX_W{1'b0}};
+      end
+    end
+  endgenerate
+
+endmodule

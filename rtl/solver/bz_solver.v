@@ -1,0 +1,276 @@
+// Subcarrier solver. A loaded LDL^H per subcarrier gives the corrections e
+// and the gamma terms t, and t is summed over the pass. Subcarriers come at
+// most one every four cycles, and the multipliers and delay slots are shared
+// over those four cycles. Stage 1 registers the inputs, the front end runs to
+// stage 7, each LDL column takes 14 stages and the back substitution 22, and
+// the outputs are registered once more: BZ_SOL_LAT cycles, with no stall.
+module bz_solver (
+    clk,
+    rst_n,
+    seq_sol_valid,
+    seq_sol_z,
+    seq_sol_xb,
+    seq_sol_lu,
+    seq_sol_mask,
+    seq_sol_pt,
+    seq_sol_first,
+    seq_sol_last,
+    chan_g_rd_data,
+    sol_e_valid,
+    sol_e_data,
+    sol_e_pt,
+    sol_e_first,
+    sol_e_last,
+    sol_t_valid,
+    sol_t_pt,
+    sol_t_sum,
+    sol_ev_pivot
+);
+  `include "bz_defs.vh"
+  `include "bz_solver.vh"
+
+  localparam integer CTRL_W = BZ_NUSR + BZ_PT_W + 2;
+  localparam integer CTRL_DLY = BZ_SOL_LAT - 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_sol_valid;
+  input wire [BZ_Z_W-1:0] seq_sol_z;
+  input wire [BZ_Z_W-1:0] seq_sol_xb;
+  input wire [BZ_NUSR*BZ_LU_W-1:0] seq_sol_lu;
+  input wire [BZ_NUSR-1:0] seq_sol_mask;
+  input wire [BZ_PT_W-1:0] seq_sol_pt;
+  input wire seq_sol_first;
+  input wire seq_sol_last;
+  input wire [BZ_G_W-1:0] chan_g_rd_data;
+  output reg sol_e_valid;
+  output reg [BZ_Z_W-1:0] sol_e_data;
+  output reg [BZ_PT_W-1:0] sol_e_pt;
+  output reg sol_e_first;
+  output reg sol_e_last;
+  output reg sol_t_valid;
+  output wire [BZ_PT_W-1:0] sol_t_pt;
+  output wire [BZ_NUSR*BZ_TSUM_W-1:0] sol_t_sum;
+  output reg [BZ_NUSR-1:0] sol_ev_pivot;
+
+  genvar j;
+  genvar u;
+
+  // Input stage
+  reg sol_valid_s1;
+  reg [BZ_G_W-1:0] sol_g_s1;
+  reg [BZ_Z_W-1:0] sol_z_s1;
+  reg [BZ_Z_W-1:0] sol_xb_s1;
+  reg [BZ_NUSR*BZ_LU_W-1:0] sol_lu_s1;
+  reg [BZ_NUSR-1:0] sol_mask_s1;
+  reg [BZ_PT_W-1:0] sol_pt_s1;
+  reg sol_first_s1;
+  reg sol_last_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_valid_s1 <= 1'b0;
+    end else begin
+      sol_valid_s1 <= seq_sol_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_sol_valid) begin
+      sol_g_s1 <= chan_g_rd_data;
+      sol_z_s1 <= seq_sol_z;
+      sol_xb_s1 <= seq_sol_xb;
+      sol_lu_s1 <= seq_sol_lu;
+      sol_mask_s1 <= seq_sol_mask;
+      sol_pt_s1 <= seq_sol_pt;
+      sol_first_s1 <= seq_sol_first;
+      sol_last_s1 <= seq_sol_last;
+    end
+  end
+
+  // Front end
+  wire [BZ_SOL_P_W-1:0] sol_p_bus[0:BZ_NUSR];
+  wire [BZ_SOL_X_W-1:0] sol_x_bus[0:BZ_NUSR];
+  wire [BZ_SOL_L_W-1:0] sol_l_bus[0:BZ_NUSR];
+  wire [BZ_Z_W-1:0] sol_v_bus[0:BZ_NUSR];
+  wire [BZ_SOL_T_W-1:0] sol_t_bus[0:BZ_NUSR];
+  wire [BZ_SOL_LM_W-1:0] sol_lm_bus[0:BZ_NUSR];
+  wire [BZ_SOL_DIAG_W-1:0] sol_floor_bus[0:BZ_NUSR];
+  wire [BZ_NUSR-1:0] sol_piv_bus[0:BZ_NUSR];
+  wire [BZ_NUSR:0] sol_valid_bus;
+  reg [BZ_SOL_FRONT_LAT-2:0] sol_front_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_front_valid_q <= {(BZ_SOL_FRONT_LAT - 1) {1'b0}};
+    end else begin
+      sol_front_valid_q <= {sol_front_valid_q[BZ_SOL_FRONT_LAT-3:0], sol_valid_s1};
+    end
+  end
+
+  assign sol_valid_bus[0] = sol_front_valid_q[BZ_SOL_FRONT_LAT-2];
+
+  bz_sol_front u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fr_valid_s1(sol_valid_s1),
+      .fr_gd_s1(sol_g_s1[BZ_GDIAG_W-1:0]),
+      .fr_go_s1(sol_g_s1[BZ_GDIAG_W+:BZ_GOFF_W]),
+      .fr_s_s1(sol_g_s1[BZ_G_W-1-:BZ_GEXP_W]),
+      .fr_zm_s1(sol_z_s1),
+      .fr_xb_s1(sol_xb_s1),
+      .fr_lu_s1(sol_lu_s1),
+      .fr_mask_s1(sol_mask_s1),
+      .fr_erase_s1(sol_pt_s1[BZ_PT_ERASE_BIT]),
+      .fr_pass1_s1(sol_pt_s1[BZ_PT_PASS1_BIT]),
+      .fr_p_s7(sol_p_bus[0]),
+      .fr_x_out(sol_x_bus[0]),
+      .fr_lm_s7(sol_lm_bus[0]),
+      .fr_floor_s7(sol_floor_bus[0])
+  );
+
+  assign sol_l_bus[0]   = {BZ_SOL_L_W{1'b0}};
+  assign sol_v_bus[0]   = {BZ_Z_W{1'b0}};
+  assign sol_t_bus[0]   = {BZ_SOL_T_W{1'b0}};
+  assign sol_piv_bus[0] = {BZ_NUSR{1'b0}};
+
+  // LDL columns
+  generate
+    for (j = 0; j < BZ_NUSR; j = j + 1) begin : g_col
+      bz_sol_col #(
+          .COL(j)
+      ) u_col (
+          .clk(clk),
+          .rst_n(rst_n),
+          .col_valid_in(sol_valid_bus[j]),
+          .col_p_in(sol_p_bus[j]),
+          .col_x_in(sol_x_bus[j]),
+          .col_l_in(sol_l_bus[j]),
+          .col_v_in(sol_v_bus[j]),
+          .col_t_in(sol_t_bus[j]),
+          .col_lm_in(sol_lm_bus[j]),
+          .col_floor_in(sol_floor_bus[j]),
+          .col_piv_in(sol_piv_bus[j]),
+          .col_valid_out(sol_valid_bus[j+1]),
+          .col_p_out(sol_p_bus[j+1]),
+          .col_x_out(sol_x_bus[j+1]),
+          .col_l_out(sol_l_bus[j+1]),
+          .col_v_out(sol_v_bus[j+1]),
+          .col_t_out(sol_t_bus[j+1]),
+          .col_lm_out(sol_lm_bus[j+1]),
+          .col_floor_out(sol_floor_bus[j+1]),
+          .col_piv_out(sol_piv_bus[j+1])
+      );
+    end
+  endgenerate
+
+  // Back substitution
+  wire [BZ_Z_W-1:0] sol_e_s;
+  wire [BZ_NUSR*BZ_T_W-1:0] sol_t_s;
+  wire [BZ_NUSR-1:0] sol_piv_s;
+  reg [BZ_SOL_BACK_LAT-1:0] sol_back_valid_q;
+  wire sol_valid_s;
+
+  bz_sol_back u_back (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bk_valid_s0(sol_valid_bus[BZ_NUSR]),
+      .bk_l_s0(sol_l_bus[BZ_NUSR]),
+      .bk_v_s0(sol_v_bus[BZ_NUSR]),
+      .bk_t_s0(sol_t_bus[BZ_NUSR]),
+      .bk_e_out(sol_e_s),
+      .bk_t_out(sol_t_s)
+  );
+
+  bz_sol_hold #(
+      .WIDTH(BZ_NUSR),
+      .DEPTH(BZ_SOL_BACK_LAT)
+  ) u_piv_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(sol_valid_bus[BZ_NUSR]),
+      .hold_in(sol_piv_bus[BZ_NUSR]),
+      .hold_out(sol_piv_s)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_back_valid_q <= {BZ_SOL_BACK_LAT{1'b0}};
+    end else begin
+      sol_back_valid_q <= {sol_back_valid_q[BZ_SOL_BACK_LAT-2:0], sol_valid_bus[BZ_NUSR]};
+    end
+  end
+
+  assign sol_valid_s = sol_back_valid_q[BZ_SOL_BACK_LAT-1];
+
+  // Side band: mask, pass tag, first and last
+  wire [CTRL_W-1:0] sol_ctrl_s;
+  wire [BZ_NUSR-1:0] sol_mask_s = sol_ctrl_s[BZ_NUSR-1:0];
+  wire [BZ_PT_W-1:0] sol_pt_s = sol_ctrl_s[BZ_NUSR+:BZ_PT_W];
+  wire sol_first_s = sol_ctrl_s[CTRL_W-2];
+  wire sol_last_s = sol_ctrl_s[CTRL_W-1];
+  wire sol_erase_s = sol_pt_s[BZ_PT_ERASE_BIT];
+
+  bz_sol_hold #(
+      .WIDTH(CTRL_W),
+      .DEPTH(CTRL_DLY)
+  ) u_ctrl_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(sol_valid_s1),
+      .hold_in({sol_last_s1, sol_first_s1, sol_pt_s1, sol_mask_s1}),
+      .hold_out(sol_ctrl_s)
+  );
+
+  // Outputs
+  reg [BZ_NUSR*BZ_TSUM_W-1:0] sol_tsum_q;
+  reg [BZ_PT_W-1:0] sol_t_pt_q;
+
+  generate
+    for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_out
+      wire keep_t = sol_mask_s[u] && !sol_erase_s;
+      wire [BZ_TSUM_W-1:0] t_ext = keep_t ? {{(BZ_TSUM_W - BZ_T_W) {1'b0}}, sol_t_s[u*BZ_T_W+:BZ_T_W]} :
+          {BZ_TSUM_W{1'b0}};
+      wire [BZ_TSUM_W-1:0] t_base = sol_first_s ? {BZ_TSUM_W{1'b0}} : sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W];
+
+      always @(posedge clk) begin
+        sol_e_data[u*BZ_CPLX_W+:BZ_CPLX_W] <= sol_mask_s[u] ?
+            sol_e_s[u*BZ_CPLX_W+:BZ_CPLX_W] : {BZ_CPLX_W{1'b0}};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W] <= {BZ_TSUM_W{1'b0}};
+        end else if (sol_valid_s) begin
+          sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W] <= t_base + t_ext;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_e_valid <= 1'b0;
+      sol_e_pt <= {BZ_PT_W{1'b0}};
+      sol_e_first <= 1'b0;
+      sol_e_last <= 1'b0;
+      sol_t_valid <= 1'b0;
+      sol_t_pt_q <= {BZ_PT_W{1'b0}};
+      sol_ev_pivot <= {BZ_NUSR{1'b0}};
+    end else begin
+      sol_e_valid <= sol_valid_s;
+      sol_e_pt <= sol_pt_s;
+      sol_e_first <= sol_valid_s && sol_first_s;
+      sol_e_last <= sol_valid_s && sol_last_s;
+      sol_t_valid <= sol_valid_s && sol_last_s;
+      if (sol_valid_s && sol_last_s) begin
+        sol_t_pt_q <= sol_pt_s;
+      end
+      sol_ev_pivot <= (sol_valid_s && !sol_erase_s) ? (sol_piv_s & sol_mask_s) : {BZ_NUSR{1'b0}};
+    end
+  end
+
+  assign sol_t_pt  = sol_t_pt_q;
+  assign sol_t_sum = sol_tsum_q;
+
+endmodule
