@@ -1,0 +1,16 @@
+-f rtl/central.f
+dv/checkers/bz_central_chk.sv
+dv/checkers/bz_chan_chk.sv
+dv/checkers/bz_ctrl_chk.sv
+dv/checkers/bz_demap_chk.sv
+dv/checkers/bz_mf_chk.sv
+dv/checkers/bz_seq_chk.sv
+dv/checkers/bz_solver_chk.sv
+dv/checkers/bz_xform_chk.sv
+dv/checkers/bz_top_chk.sv
+dv/tb/bz_tb_apb_master.sv
+dv/tb/bz_tb_axis_src.sv
+dv/tb/bz_tb_llr_sink.sv
+dv/tb/bz_tb_llr_sb.sv
+dv/tb/bz_tb_monitor.sv
+dv/tb/bz_tb.sv
