@@ -8,6 +8,10 @@ MANT_W = 18
 G_W = 1156
 INACTIVE_DIAG = 16384
 PIVOT_SHIFT = 10
+S_MAX = 15
+G_TOP = 16
+Z_OFFSET = 1
+Q_MAX = 7
 GAMMA_MIN = 128
 RHO_MAX = 64881
 B_EXP_MAX = -3
@@ -198,7 +202,7 @@ def gram_and_mf(h, y, mask):
     s = block_exponent([g[u][u][0] for u in range(NUSR)], mask)
     gd = [sat(rnd(g[u][u][0], s), 18) for u in range(NUSR)]
     go = [csat(crnd(g[u][v], s), 18) for (u, v) in OFF_PAIRS]
-    zm = [csat(crnd(z[u], s), 18) for u in range(NUSR)]
+    zm = [csat(crnd(z[u], s + Z_OFFSET), 18) for u in range(NUSR)]
     return g, z, gd, go, zm, s
 
 
@@ -207,7 +211,7 @@ def block_exponent(gdiag, mask):
     for u in range(NUSR):
         if (mask >> u) & 1:
             top = max(top, gdiag[u])
-    return max(0, bitlen(top) - 15)
+    return min(S_MAX, max(0, bitlen(top) - G_TOP))
 
 
 # Subcarrier solver
@@ -232,29 +236,31 @@ def solve_subcarrier(gd, go, s, zm, xb, lu, mask, erase, pass1, detail=False):
             gmat[u][v] = tuple(go[o])
             gmat[v][u] = cconj(go[o])
 
-    # residual
-    if pass1:
-        r = list(zmm)
-    else:
-        r = []
-        for u in range(NUSR):
-            acc = (zmm[u][0] << 14, zmm[u][1] << 14)
-            for v in range(NUSR):
-                acc = csub(acc, cmul(gmat[u][v], xb[v]))
-            r.append(csat(crnd(acc, 14), 18))
-
-    # loaded matrix
+    # loaded matrix and equilibration
     lm = [usat(rnd(lu[u], s + 2), 17) for u in range(NUSR)]
+    adiag = [min(gd[u] + lm[u], (1 << 17) - 1) if act[u] else INACTIVE_DIAG for u in range(NUSR)]
+    amax = max(adiag)
+    q = [min(Q_MAX, fl(bitlen(amax) - bitlen(adiag[u]), 1)) for u in range(NUSR)]
     amat = [[(0, 0)] * NUSR for _ in range(NUSR)]
     for u in range(NUSR):
         for v in range(NUSR):
             if u == v:
-                amat[u][u] = (min(gd[u] + lm[u], (1 << 17) - 1), 0) if act[u] else (INACTIVE_DIAG, 0)
+                amat[u][u] = (adiag[u] << (2 * q[u]), 0)
             elif act[u] and act[v]:
-                amat[u][v] = gmat[u][v]
+                amat[u][v] = csat(cscale(gmat[u][v], 1 << (q[u] + q[v])), 18)
+
+    # residual
+    if pass1:
+        r = [csat(cscale(zmm[u], 1 << q[u]), 18) for u in range(NUSR)]
+    else:
+        r = []
+        for u in range(NUSR):
+            acc = (zmm[u][0] << 15, zmm[u][1] << 15)
+            for v in range(NUSR):
+                acc = csub(acc, cmul(gmat[u][v], xb[v]))
+            r.append(csat(crnd(acc, 15 - q[u]), 18))
 
     # pivot floor
-    amax = max(amat[u][u][0] for u in range(NUSR))
     pfloor = max(1, fl(amax, PIVOT_SHIFT))
 
     # LDL^H
@@ -290,16 +296,16 @@ def solve_subcarrier(gd, go, s, zm, xb, lu, mask, erase, pass1, detail=False):
         w[i] = csat(crnd(acc, 12), 18)
 
     # diagonal scaling
-    vv = [csat(crnd(cscale(w[i], ym[i]), -ye[i] - 14), 18) for i in range(NUSR)]
+    vv = [csat(crnd(cscale(w[i], ym[i]), -ye[i] - 15), 18) for i in range(NUSR)]
 
-    # back substitution
-    e = [(0, 0)] * NUSR
+    # back substitution and unscaling
+    es = [(0, 0)] * NUSR
     for i in range(NUSR - 1, -1, -1):
         acc = (vv[i][0] << 12, vv[i][1] << 12)
         for j in range(i + 1, NUSR):
-            acc = csub(acc, cmul(cconj(lmat[j][i]), e[j]))
-        e[i] = csat(crnd(acc, 12), 18)
-    e = [e[u] if act[u] else (0, 0) for u in range(NUSR)]
+            acc = csub(acc, cmul(cconj(lmat[j][i]), es[j]))
+        es[i] = csat(crnd(acc, 12), 18)
+    e = [csat(cscale(es[u], 1 << q[u]), 18) if act[u] else (0, 0) for u in range(NUSR)]
 
     # gamma terms
     t = [0] * NUSR
@@ -316,14 +322,14 @@ def solve_subcarrier(gd, go, s, zm, xb, lu, mask, erase, pass1, detail=False):
                 msq = usat(rnd(mi[j][0] ** 2 + mi[j][1] ** 2, 12), 17)
             else:
                 msq = 4096
-            a = usat(rnd(lm[u] * ym[j], -ye[j] - 12), 17)
+            a = usat(rnd(lm[u] * ym[j], -ye[j] - 12 - 2 * q[u]), 17)
             acc_t += a * msq
         t[u] = usat(rnd(acc_t, 7), 18) if (act[u] and not erase) else 0
 
     out = dict(e=e, t=t, pivot=pivot)
     if detail:
-        out.update(r=r, lm=lm, a=amat, floor=pfloor, d=d, dt=dts, l=lmat, uu=uu,
-                   ym=ym, ye=ye, w=w, v=vv)
+        out.update(r=r, lm=lm, q=q, a=amat, floor=pfloor, d=d, dt=dts, l=lmat, uu=uu,
+                   ym=ym, ye=ye, w=w, v=vv, es=es)
     return out
 
 

@@ -12,7 +12,6 @@ KIND_G = 0
 KIND_Z = 1
 MANT_W = 16
 EXP_MAX = 31
-S_MAX = 15
 G_ENTRIES = 8 + A.NOFF
 G_BEATS_PER_K = G_ENTRIES // 2
 Z_BEATS_PER_K = 4
@@ -143,7 +142,7 @@ def normalize_g(c_re, c_im, e, mask):
     act = np.array([(mask >> u) & 1 for u in range(8)], dtype=bool)
     diag = g_re[:, :8]
     top = np.max(np.where(act[None, :], diag, 0), axis=1)
-    s = np.minimum(S_MAX, np.maximum(0, V.bitlen(top) - 15))
+    s = np.minimum(A.S_MAX, np.maximum(0, V.bitlen(top) - A.G_TOP))
     sc = s[:, None]
     gd = V.sat(V.rnd_any(diag, sc), 18)
     go_re = V.sat(V.rnd_any(g_re[:, 8:], sc), 18)
@@ -152,7 +151,7 @@ def normalize_g(c_re, c_im, e, mask):
 
 
 def scale_z(c_re, c_im, e, s):
-    sc = np.asarray(s, dtype=np.int64)[:, None]
+    sc = np.asarray(s, dtype=np.int64)[:, None] + A.Z_OFFSET
     z_re = np.asarray(c_re, dtype=np.int64) << e
     z_im = np.asarray(c_im, dtype=np.int64) << e
     return V.sat(V.rnd_any(z_re, sc), 18), V.sat(V.rnd_any(z_im, sc), 18)

@@ -77,7 +77,7 @@ def gram_and_mf(hr, hi, yr, yi, mask):
     act = np.array([(mask >> u) & 1 for u in range(8)], dtype=bool)
     diag = np.einsum("kuu->ku", g_re)
     top = np.max(np.where(act[None, :], diag, 0), axis=1)
-    s = np.maximum(0, bitlen(top) - 15)
+    s = np.minimum(A.S_MAX, np.maximum(0, bitlen(top) - A.G_TOP))
     s1 = np.maximum(s, 1)
     keep = s == 0
 
@@ -97,19 +97,15 @@ def gram_and_mf(hr, hi, yr, yi, mask):
 
 
 def matched_filter(hr, hi, yr, yi, s):
-    """zm [..., N, 8] from h [N, 64, 8], y [..., N, 64] and the exponents s [N]."""
+    """zm [..., N, 8] from h [N, 64, 8], y [..., N, 64] and the block exponents s [N]."""
     hr = np.asarray(hr, dtype=I64)
     hi = np.asarray(hi, dtype=I64)
     yr = np.asarray(yr, dtype=I64)
     yi = np.asarray(yi, dtype=I64)
     z_re = np.einsum("kau,...ka->...ku", hr, yr) + np.einsum("kau,...ka->...ku", hi, yi)
     z_im = np.einsum("kau,...ka->...ku", hr, yi) - np.einsum("kau,...ka->...ku", hi, yr)
-    s = np.asarray(s, dtype=I64)[:, None]
-    s1 = np.maximum(s, 1)
-    out = []
-    for z in (z_re, z_im):
-        out.append(sat(np.where(s == 0, z, (z + (I64(1) << (s1 - 1))) >> s1), 18))
-    return out[0], out[1]
+    sz = np.asarray(s, dtype=I64)[:, None] + A.Z_OFFSET
+    return sat(rnd(z_re, sz), 18), sat(rnd(z_im, sz), 18)
 
 
 # Subcarrier solver over K subcarriers at once
@@ -144,35 +140,38 @@ def solve(gd, go_re, go_im, s, zm_re, zm_im, xb_re, xb_im, lu, act, erase, pass1
         g_re[v][u] = g_re[u][v]
         g_im[v][u] = -g_im[u][v]
 
+    # loaded matrix and equilibration
+    lm = usat(rnd(lu, s[:, None] + 2), 17)
+    adiag = np.where(act, np.minimum(gd + lm, (1 << 17) - 1), A.INACTIVE_DIAG)
+    amax = np.max(adiag, axis=1)
+    q = np.minimum(A.Q_MAX, (bitlen(amax)[:, None] - bitlen(adiag)) >> 1)
+    a_re = [[zero] * 8 for _ in range(8)]
+    a_im = [[zero] * 8 for _ in range(8)]
+    for u in range(8):
+        a_re[u][u] = adiag[:, u] << (2 * q[:, u])
+        for v in range(8):
+            if v != u:
+                shift = q[:, u] + q[:, v]
+                a_re[u][v] = sat(g_re[u][v] << shift, 18)
+                a_im[u][v] = sat(g_im[u][v] << shift, 18)
+
     # residual
     if pass1:
-        r_re = [zr[:, u] for u in range(8)]
-        r_im = [zi[:, u] for u in range(8)]
+        r_re = [sat(zr[:, u] << q[:, u], 18) for u in range(8)]
+        r_im = [sat(zi[:, u] << q[:, u], 18) for u in range(8)]
     else:
         r_re, r_im = [], []
         for u in range(8):
-            acc_re = zr[:, u] << 14
-            acc_im = zi[:, u] << 14
+            acc_re = zr[:, u] << 15
+            acc_im = zi[:, u] << 15
             for v in range(8):
                 pr, pi = cmul(g_re[u][v], g_im[u][v], xb_re[:, v], xb_im[:, v])
                 acc_re = acc_re - pr
                 acc_im = acc_im - pi
-            r_re.append(sat(rnd(acc_re, 14), 18))
-            r_im.append(sat(rnd(acc_im, 14), 18))
-
-    # loaded matrix
-    lm = usat(rnd(lu, s[:, None] + 2), 17)
-    a_re = [[zero] * 8 for _ in range(8)]
-    a_im = [[zero] * 8 for _ in range(8)]
-    for u in range(8):
-        a_re[u][u] = np.where(act[:, u], np.minimum(gd[:, u] + lm[:, u], (1 << 17) - 1), A.INACTIVE_DIAG)
-        for v in range(8):
-            if v != u:
-                a_re[u][v] = g_re[u][v]
-                a_im[u][v] = g_im[u][v]
+            r_re.append(sat(rnd(acc_re, 15 - q[:, u]), 18))
+            r_im.append(sat(rnd(acc_im, 15 - q[:, u]), 18))
 
     # pivot floor
-    amax = np.max(np.stack([a_re[u][u] for u in range(8)], axis=1), axis=1)
     pfloor = np.maximum(1, amax >> 10)
 
     # LDL^H
@@ -218,24 +217,24 @@ def solve(gd, go_re, go_im, s, zm_re, zm_im, xb_re, xb_im, lu, act, erase, pass1
         w_im.append(sat(rnd(acc_im, 12), 18))
 
     # diagonal scaling
-    v_re = [sat(rnd(w_re[i] * ym[i], sh[i] - 14), 18) for i in range(8)]
-    v_im = [sat(rnd(w_im[i] * ym[i], sh[i] - 14), 18) for i in range(8)]
+    v_re = [sat(rnd(w_re[i] * ym[i], sh[i] - 15), 18) for i in range(8)]
+    v_im = [sat(rnd(w_im[i] * ym[i], sh[i] - 15), 18) for i in range(8)]
 
-    # back substitution
-    e_re = [zero] * 8
-    e_im = [zero] * 8
+    # back substitution and unscaling
+    es_re = [zero] * 8
+    es_im = [zero] * 8
     for i in range(7, -1, -1):
         acc_re = v_re[i] << 12
         acc_im = v_im[i] << 12
         for j in range(i + 1, 8):
-            # conj(l[j][i]) * e[j]
-            pr, pi = cmul(l_re[j][i], -l_im[j][i], e_re[j], e_im[j])
+            # conj(l[j][i]) * es[j]
+            pr, pi = cmul(l_re[j][i], -l_im[j][i], es_re[j], es_im[j])
             acc_re = acc_re - pr
             acc_im = acc_im - pi
-        e_re[i] = sat(rnd(acc_re, 12), 18)
-        e_im[i] = sat(rnd(acc_im, 12), 18)
-    e_re = np.where(act, np.stack(e_re, axis=1), 0)
-    e_im = np.where(act, np.stack(e_im, axis=1), 0)
+        es_re[i] = sat(rnd(acc_re, 12), 18)
+        es_im[i] = sat(rnd(acc_im, 12), 18)
+    e_re = np.where(act, sat(np.stack(es_re, axis=1) << q, 18), 0)
+    e_im = np.where(act, sat(np.stack(es_im, axis=1) << q, 18), 0)
 
     # gamma terms
     t = np.zeros((kn, 8), dtype=I64)
@@ -244,7 +243,7 @@ def solve(gd, go_re, go_im, s, zm_re, zm_im, xb_re, xb_im, lu, act, erase, pass1
         mi_im = [None] * 8
         mi_re[u] = np.full(kn, 4096, dtype=I64)
         mi_im[u] = zero
-        acc_t = usat(rnd(lm[:, u] * ym[u], sh[u] - 12), 17) * 4096
+        acc_t = usat(rnd_any(lm[:, u] * ym[u], sh[u] - 12 - 2 * q[:, u]), 17) * 4096
         for j in range(u + 1, 8):
             acc_re = zero
             acc_im = zero
@@ -255,7 +254,7 @@ def solve(gd, go_re, go_im, s, zm_re, zm_im, xb_re, xb_im, lu, act, erase, pass1
             mi_re[j] = sat(rnd(acc_re, 12), 18)
             mi_im[j] = sat(rnd(acc_im, 12), 18)
             msq = usat(rnd(mi_re[j] * mi_re[j] + mi_im[j] * mi_im[j], 12), 17)
-            aa = usat(rnd(lm[:, u] * ym[j], sh[j] - 12), 17)
+            aa = usat(rnd_any(lm[:, u] * ym[j], sh[j] - 12 - 2 * q[:, u]), 17)
             acc_t = acc_t + aa * msq
         t[:, u] = np.where(live[:, u], usat(rnd(acc_t, 7), 18), 0)
 

@@ -38,7 +38,7 @@ def float_system(gd, go, s, zm, xb, lu, mask, pass1):
             amat[u, :] = 0
             amat[:, u] = 0
             amat[u, u] = A.INACTIVE_DIAG
-    z = np.array([complex(*zm[u]) if act[u] else 0 for u in range(8)])
+    z = np.array([complex(*zm[u]) if act[u] else 0 for u in range(8)]) * 2 ** A.Z_OFFSET
     xbf = np.array([complex(*v) for v in xb]) / 2 ** 14
     r = z if pass1 else z - g @ xbf
     return amat, r, lm
@@ -64,6 +64,55 @@ def test_solver_against_scipy(seed, pass1):
         else:
             assert out["t"][u] == 0 and out["e"][u] == (0, 0)
     assert not any(out["pivot"])
+
+
+@pytest.mark.parametrize("seed", range(16))
+def test_equilibrated_solver_against_scipy(seed):
+    # a weak user's correction is es * 2^q, so its error grows with 2^q
+    rng = np.random.default_rng(300 + seed)
+    mask = 0xFF if seed % 3 else int(rng.integers(1, 256))
+    pass1 = seed % 2 == 0
+    gd, go, s, zm, xb, lu = random_subcarrier(rng, mask, spread_db=20.0 + 1.5 * seed, level=1000.0,
+                                              noise_var=int(rng.integers(1, 2000)), xb_amp=0 if pass1 else 16000)
+    out = A.solve_subcarrier(gd, go, s, zm, xb, lu, mask, False, pass1, detail=True)
+    amat, r, lm = float_system(gd, go, s, zm, xb, lu, mask, pass1)
+    q = np.array(out["q"])
+    top = int(np.argmax(np.diag(amat).real))
+    assert q[top] == 0 and np.all(q <= A.Q_MAX)
+    if mask == 0xFF:
+        assert q[7] > 0
+    for u in range(8):
+        assert out["a"][u][u][0] == int(amat[u, u].real) << (2 * q[u])
+        assert out["a"][u][u][0] < 1 << 17
+    e_ref = scipy.linalg.solve(amat, r, assume_a="her") * 2 ** 14
+    e_got = np.array([complex(*v) for v in out["e"]])
+    scale = max(1.0, np.max(np.abs(e_ref)))
+    assert np.all(np.abs(e_got - e_ref) < (4 + 2e-3 * scale) * 2.0 ** q)
+    ainv = scipy.linalg.inv(amat)
+    for u in range(8):
+        if (mask >> u) & 1:
+            t_ref = lm[u] * ainv[u, u].real * 2 ** 17
+            assert abs(out["t"][u] - t_ref) < 16 + 2e-3 * t_ref
+    assert not any(out["pivot"])
+
+
+def test_block_exponent_and_z_scaling():
+    assert A.block_exponent([(1 << 16) - 1] + [0] * 7, 0xFF) == 0
+    assert A.block_exponent([1 << 16] + [0] * 7, 0xFF) == 1
+    assert A.block_exponent([1 << 40] + [0] * 7, 0xFF) == 15
+    # inactive users never set the exponent
+    assert A.block_exponent([100, 1 << 30] + [0] * 6, 0x01) == 0
+    rng = np.random.default_rng(9)
+    for level in (30.0, 300.0, 3000.0):
+        h = np.clip(np.round(rng.normal(size=(64, 8, 2)) * level), -2048, 2047).astype(int)
+        y = np.clip(np.round(rng.normal(size=(64, 2)) * level * 4), -32768, 32767).astype(int)
+        hl = [[(int(h[a, u, 0]), int(h[a, u, 1])) for u in range(8)] for a in range(64)]
+        yl = [(int(y[a, 0]), int(y[a, 1])) for a in range(64)]
+        g, z, gd, go, zm, s = A.gram_and_mf(hl, yl, 0xFF)
+        assert s <= 14
+        if s > 0:
+            assert 1 << 15 <= max(gd) < 1 << 16
+        assert zm == [A.csat(A.crnd(v, s + 1), 18) for v in z]
 
 
 @pytest.mark.parametrize("seed", range(40))

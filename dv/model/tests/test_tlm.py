@@ -111,7 +111,8 @@ def test_pass1_equals_mmse():
             g[u, v] = complex(*go[o])
             g[v, u] = np.conj(g[u, v])
         amat = g + np.eye(8) * desc.noise_var * lm_scale[k]
-        ref = scipy.linalg.solve(amat, np.array([complex(*v) for v in zm]), assume_a="her") * 2 ** 14
+        z = np.array([complex(*v) for v in zm]) * 2 ** A.Z_OFFSET
+        ref = scipy.linalg.solve(amat, z, assume_a="her") * 2 ** 14
         got = np.array([complex(*v) for v in e])
         worst = max(worst, np.max(np.abs(got - ref)) / max(1.0, np.max(np.abs(ref))))
     assert worst < 5e-3

@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 from bzmodel import arith as A
+from bzmodel import ru
 from bzmodel import vec as V
 
 
@@ -38,6 +39,27 @@ def test_gram_matches():
             assert gd == [int(v) for v in got["gd"][k]]
             assert go == [(int(a), int(b)) for a, b in zip(got["go_re"][k], got["go_im"][k])]
             assert zm == [(int(a), int(b)) for a, b in zip(got["zm_re"][k], got["zm_im"][k])]
+
+
+def test_combiner_scaling_matches_central():
+    # exact sums at exponent 0 must give the central build's mantissas
+    rng = np.random.default_rng(6)
+    n = 8
+    hr = rng.integers(-2048, 2048, (n, 64, 8))
+    hi = rng.integers(-2048, 2048, (n, 64, 8))
+    yr = rng.integers(-32768, 32768, (n, 64))
+    yi = rng.integers(-32768, 32768, (n, 64))
+    for mask in (0xFF, 0x21):
+        central = V.gram_and_mf(hr, hi, yr, yi, mask)
+        g_re = sum(ru.partial_gram(hr, hi, r)[0] for r in range(ru.NRU))
+        g_im = sum(ru.partial_gram(hr, hi, r)[1] for r in range(ru.NRU))
+        z_re = sum(ru.partial_mf(hr, hi, yr, yi, r)[0] for r in range(ru.NRU))
+        z_im = sum(ru.partial_mf(hr, hi, yr, yi, r)[1] for r in range(ru.NRU))
+        dist = ru.normalize_g(g_re, g_im, 0, mask)
+        for key in ("s", "gd", "go_re", "go_im"):
+            assert np.array_equal(dist[key], central[key])
+        zm_re, zm_im = ru.scale_z(z_re, z_im, 0, dist["s"])
+        assert np.array_equal(zm_re, central["zm_re"]) and np.array_equal(zm_im, central["zm_im"])
 
 
 def _random_inputs(rng, k, hard):

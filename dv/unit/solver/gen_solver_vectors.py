@@ -66,7 +66,8 @@ def front_end(h, y, mask):
     gd = [arith.sat(arith.rnd(int(g_re[u, u]), s), 18) for u in range(NUSR)]
     go = [(arith.sat(arith.rnd(int(g_re[u, v]), s), 18), arith.sat(arith.rnd(int(g_im[u, v]), s), 18))
           for (u, v) in arith.OFF_PAIRS]
-    zm = [(arith.sat(arith.rnd(int(z_re[u]), s), 18), arith.sat(arith.rnd(int(z_im[u]), s), 18))
+    sz = s + arith.Z_OFFSET
+    zm = [(arith.sat(arith.rnd(int(z_re[u]), sz), 18), arith.sat(arith.rnd(int(z_im[u]), sz), 18))
           for u in range(NUSR)]
     return gd, go, s, zm
 
@@ -166,14 +167,16 @@ class Run:
         # e against scipy on the same A and r, for well-conditioned A
         if np.linalg.cond(amat) > 1e3:
             return
+        # A and r are equilibrated by Q = diag(2^q), and zm is scaled one bit further than G
         r = np.array([complex(*res["r"][u]) for u in range(NUSR)])
-        ef = scipy.linalg.solve(amat, r, assume_a="her")
+        qscale = 2.0 ** np.array(res["q"])
+        ef = qscale * scipy.linalg.solve(amat, r, assume_a="her") * 2.0 ** arith.Z_OFFSET
         em = np.array([complex(*res["e"][u]) for u in range(NUSR)]) / 2.0 ** 14
         # Every sum is rounded to 12 fraction bits relative to its row, so the
         # error grows with the spread of the pivots (kappa)
         kappa = np.max(diag) / min(res["d"])
         err = np.abs(em - ef)[act]
-        limit = 2.0 ** -8 + 2.0 ** -10 * kappa * np.max(np.abs(ef))
+        limit = ((2.0 ** -8 + 2.0 ** -10 * kappa * np.max(np.abs(ef))) * qscale)[act]
         sat_free = np.all(np.abs(ef) < 7.9)
         if sat_free:
             if np.any(err > limit):
