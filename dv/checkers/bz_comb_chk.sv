@@ -30,6 +30,12 @@ module bz_comb_chk (
     comb_blk_ctx,
     comb_blk_zbuf,
     lane_pop,
+    lane_head,
+    al_wait,
+    al_kind_z,
+    absent,
+    in_open,
+    in_tag,
     ld_state,
     ld_tag,
     ld_claim,
@@ -75,6 +81,12 @@ module bz_comb_chk (
   input logic [BZ_BCTX_W-1:0] comb_blk_ctx;
   input logic [COMB_ZBUF_W-1:0] comb_blk_zbuf;
   input logic [BZ_NRU-1:0] lane_pop;
+  input logic [BZ_NRU-1:0] lane_head;
+  input logic al_wait;
+  input logic al_kind_z;
+  input logic [BZ_NRU-1:0] absent;
+  input logic in_open;
+  input logic [BZ_TAG_W-1:0] in_tag;
   input logic [1:0] ld_state;
   input logic [BZ_TAG_W-1:0] ld_tag;
   input logic ld_claim;
@@ -138,6 +150,14 @@ module bz_comb_chk (
         comb_blk_valid
       }
   ));
+
+  // Frame order and absent units
+  a_next_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_wait |-> (al_kind_z ? in_open : !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag));
+
+  a_absent_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) (absent & $past(lane_head)) == '0);
 
   // Loader
   a_ld_tag :
@@ -234,6 +254,12 @@ bind bz_comb bz_comb_chk u_bz_comb_chk (
     .comb_blk_ctx(comb_blk_ctx),
     .comb_blk_zbuf(comb_blk_zbuf),
     .lane_pop(comb_lane_pop),
+    .lane_head(comb_lane_head),
+    .al_wait(comb_al_wait),
+    .al_kind_z(comb_al_kind_z_q),
+    .absent(comb_absent_q),
+    .in_open(comb_in_open),
+    .in_tag(comb_in_tag_q),
     .ld_state(comb_ld_state_q),
     .ld_tag(comb_ld_tag_q),
     .ld_claim(comb_ld_claim),

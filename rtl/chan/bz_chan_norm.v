@@ -26,11 +26,18 @@ module bz_chan_norm (
   `include "bz_defs.vh"
   `include "bz_chan.vh"
 
+  // Entry width. The distributed build passes wider combined sums.
+  parameter integer NORM_ACC_W = BZ_GACC_W;
+
+  localparam integer NORM_GD_BUS_W = BZ_NUSR * NORM_ACC_W;
+  localparam integer NORM_GO_BUS_W = 2 * BZ_NOFF * NORM_ACC_W;
+  localparam integer NORM_SH_W = NORM_ACC_W + 2;
+
   input wire clk;
   input wire rst_n;
   input wire norm_in_valid;
-  input wire [CHAN_GD_BUS_W-1:0] norm_in_gd;
-  input wire [CHAN_GO_BUS_W-1:0] norm_in_go;
+  input wire [NORM_GD_BUS_W-1:0] norm_in_gd;
+  input wire [NORM_GO_BUS_W-1:0] norm_in_go;
   input wire [BZ_NUSR-1:0] norm_in_mask;
   input wire [CHAN_K_W-1:0] norm_in_k;
   input wire [CHAN_GBUF_W-1:0] norm_in_gbuf;
@@ -47,11 +54,11 @@ module bz_chan_norm (
   // Bit length minus 15, floored at 0. Twelve-bit estimates keep every
   // diagonal below 2^30, so the clamp at 15 only guards the combiner's input.
   function [BZ_GEXP_W-1:0] norm_exponent;
-    input [BZ_GACC_W-1:0] value;
+    input [NORM_ACC_W-1:0] value;
     integer bit_idx;
     begin
       norm_exponent = {BZ_GEXP_W{1'b0}};
-      for (bit_idx = BZ_GMANT_TOP; bit_idx < BZ_GACC_W; bit_idx = bit_idx + 1) begin
+      for (bit_idx = BZ_GMANT_TOP; bit_idx < NORM_ACC_W; bit_idx = bit_idx + 1) begin
         if (value[bit_idx]) begin
           norm_exponent = (bit_idx + 1 - BZ_GMANT_TOP > CHAN_EXP_MAX) ? CHAN_EXP_MAX :
               bit_idx[BZ_GEXP_W-1:0] + 1'b1 - BZ_GMANT_TOP[BZ_GEXP_W-1:0];
@@ -60,21 +67,21 @@ module bz_chan_norm (
     end
   endfunction
 
-  function [BZ_GACC_W-1:0] norm_umax;
-    input [BZ_GACC_W-1:0] left;
-    input [BZ_GACC_W-1:0] right;
+  function [NORM_ACC_W-1:0] norm_umax;
+    input [NORM_ACC_W-1:0] left;
+    input [NORM_ACC_W-1:0] right;
     begin
       norm_umax = (left > right) ? left : right;
     end
   endfunction
 
   function [BZ_MANT_W-1:0] norm_sat;
-    input [CHAN_SH_W-1:0] value;
+    input [NORM_SH_W-1:0] value;
     reg over;
     reg under;
     begin
-      under = value[CHAN_SH_W-1] && !(&value[CHAN_SH_W-2:BZ_MANT_W-1]);
-      over  = !value[CHAN_SH_W-1] && (|value[CHAN_SH_W-2:BZ_MANT_W-1]);
+      under = value[NORM_SH_W-1] && !(&value[NORM_SH_W-2:BZ_MANT_W-1]);
+      over  = !value[NORM_SH_W-1] && (|value[NORM_SH_W-2:BZ_MANT_W-1]);
       if (over) begin
         norm_sat = {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
       end else if (under) begin
@@ -90,8 +97,8 @@ module bz_chan_norm (
 
   // Input registers
   reg norm_valid_s1;
-  reg [CHAN_GD_BUS_W-1:0] norm_gd_s1;
-  reg [CHAN_GO_BUS_W-1:0] norm_go_s1;
+  reg [NORM_GD_BUS_W-1:0] norm_gd_s1;
+  reg [NORM_GO_BUS_W-1:0] norm_go_s1;
   reg [BZ_NUSR-1:0] norm_mask_s1;
   reg [CHAN_K_W-1:0] norm_k_s1;
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s1;
@@ -115,14 +122,14 @@ module bz_chan_norm (
   end
 
   // Active diagonals, two levels of the maximum tree
-  wire [BZ_GACC_W-1:0] norm_active_s1[0:BZ_NUSR-1];
-  wire [BZ_GACC_W-1:0] norm_pair_s1[0:3];
-  wire [BZ_GACC_W-1:0] norm_quad_s1[0:1];
+  wire [NORM_ACC_W-1:0] norm_active_s1[0:BZ_NUSR-1];
+  wire [NORM_ACC_W-1:0] norm_pair_s1[0:3];
+  wire [NORM_ACC_W-1:0] norm_quad_s1[0:1];
 
   generate
     for (gi = 0; gi < BZ_NUSR; gi = gi + 1) begin : g_active
-      assign norm_active_s1[gi] = norm_mask_s1[gi] ? norm_gd_s1[gi*BZ_GACC_W+:BZ_GACC_W] :
-          {BZ_GACC_W{1'b0}};
+      assign norm_active_s1[gi] = norm_mask_s1[gi] ? norm_gd_s1[gi*NORM_ACC_W+:NORM_ACC_W] :
+          {NORM_ACC_W{1'b0}};
     end
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_pair
       assign norm_pair_s1[gi] = norm_umax(norm_active_s1[2*gi], norm_active_s1[2*gi+1]);
@@ -134,10 +141,10 @@ module bz_chan_norm (
 
   // Two partial maxima
   reg norm_valid_s2;
-  reg [BZ_GACC_W-1:0] norm_quad0_s2;
-  reg [BZ_GACC_W-1:0] norm_quad1_s2;
-  reg [CHAN_GD_BUS_W-1:0] norm_gd_s2;
-  reg [CHAN_GO_BUS_W-1:0] norm_go_s2;
+  reg [NORM_ACC_W-1:0] norm_quad0_s2;
+  reg [NORM_ACC_W-1:0] norm_quad1_s2;
+  reg [NORM_GD_BUS_W-1:0] norm_gd_s2;
+  reg [NORM_GO_BUS_W-1:0] norm_go_s2;
   reg [CHAN_K_W-1:0] norm_k_s2;
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s2;
 
@@ -163,8 +170,8 @@ module bz_chan_norm (
   // Block exponent
   reg norm_valid_s3;
   reg [BZ_GEXP_W-1:0] norm_exp_s3;
-  reg [CHAN_GD_BUS_W-1:0] norm_gd_s3;
-  reg [CHAN_GO_BUS_W-1:0] norm_go_s3;
+  reg [NORM_GD_BUS_W-1:0] norm_gd_s3;
+  reg [NORM_GO_BUS_W-1:0] norm_go_s3;
   reg [CHAN_K_W-1:0] norm_k_s3;
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s3;
 
@@ -188,20 +195,20 @@ module bz_chan_norm (
 
   // Shift 2X right by s so that the next stage rounds with one add.
   // Values 0..7 are the diagonals, then Re and Im of each off-diagonal.
-  wire [BZ_GACC_W-1:0] norm_raw_s3[0:CHAN_NVAL-1];
+  wire [NORM_ACC_W-1:0] norm_raw_s3[0:CHAN_NVAL-1];
 
   generate
     for (gi = 0; gi < BZ_NUSR; gi = gi + 1) begin : g_raw_diag
-      assign norm_raw_s3[gi] = norm_gd_s3[gi*BZ_GACC_W+:BZ_GACC_W];
+      assign norm_raw_s3[gi] = norm_gd_s3[gi*NORM_ACC_W+:NORM_ACC_W];
     end
     for (gi = 0; gi < 2 * BZ_NOFF; gi = gi + 1) begin : g_raw_off
-      assign norm_raw_s3[BZ_NUSR+gi] = norm_go_s3[gi*BZ_GACC_W+:BZ_GACC_W];
+      assign norm_raw_s3[BZ_NUSR+gi] = norm_go_s3[gi*NORM_ACC_W+:NORM_ACC_W];
     end
   endgenerate
 
   reg norm_valid_s4;
   reg [BZ_GEXP_W-1:0] norm_exp_s4;
-  reg [CHAN_SH_W-1:0] norm_half_s4[0:CHAN_NVAL-1];
+  reg [NORM_SH_W-1:0] norm_half_s4[0:CHAN_NVAL-1];
   reg [CHAN_K_W-1:0] norm_k_s4;
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s4;
 
@@ -216,7 +223,7 @@ module bz_chan_norm (
   always @(posedge clk) begin
     if (norm_valid_s3) begin
       for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-        norm_half_s4[idx] <= $signed({norm_raw_s3[idx][BZ_GACC_W-1], norm_raw_s3[idx], 1'b0}) >>>
+        norm_half_s4[idx] <= $signed({norm_raw_s3[idx][NORM_ACC_W-1], norm_raw_s3[idx], 1'b0}) >>>
             norm_exp_s3;
       end
       norm_exp_s4  <= norm_exp_s3;
@@ -226,15 +233,15 @@ module bz_chan_norm (
   end
 
   // Round half up, saturate and pack the G word
-  reg [CHAN_SH_W-1:0] norm_inc_s4[0:CHAN_NVAL-1];
+  reg [NORM_SH_W-1:0] norm_inc_s4[0:CHAN_NVAL-1];
   reg [BZ_MANT_W-1:0] norm_mant_s4[0:CHAN_NVAL-1];
   reg [BZ_G_W-1:0] norm_word_s4;
 
   always @(*) begin
     for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-      norm_inc_s4[idx] = norm_half_s4[idx] + {{(CHAN_SH_W - 1) {1'b0}}, 1'b1};
+      norm_inc_s4[idx] = norm_half_s4[idx] + {{(NORM_SH_W - 1) {1'b0}}, 1'b1};
       norm_mant_s4[idx] =
-          norm_sat({norm_inc_s4[idx][CHAN_SH_W-1], norm_inc_s4[idx][CHAN_SH_W-1:1]});
+          norm_sat({norm_inc_s4[idx][NORM_SH_W-1], norm_inc_s4[idx][NORM_SH_W-1:1]});
     end
     norm_word_s4 = {BZ_G_W{1'b0}};
     for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin

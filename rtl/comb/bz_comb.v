@@ -1,9 +1,10 @@
 // Radio-unit combiner of the distributed build.
 // Four lanes buffer their streams and classify each frame header against the
 // loader cursor (G frames) and the ingress cursor (z frames). The first lane
-// to reach the next frame starts the late timer, the four are popped in
-// lockstep once they all show it, and a frame that is late, short or long is
-// erased, with the other lanes' copies discarded through TLAST. Summed G goes
+// to show the next frame in queue order starts the late timer, the four are
+// popped in lockstep once they all show it, and a frame that is late, short or
+// long is erased, with the other lanes' copies discarded through TLAST. A unit
+// that missed a frame is not waited for until it sends again. Summed G goes
 // to the shared normalize path, summed z into the sequencer's z buffers, and
 // every block is handed over in order, erased or not.
 module bz_comb (
@@ -57,7 +58,7 @@ module bz_comb (
   `include "bz_defs.vh"
   `include "bz_comb.vh"
 
-  localparam integer GO_BUS_W = 2 * BZ_NOFF * BZ_GACC_W;
+  localparam integer GO_BUS_W = 2 * BZ_NOFF * COMB_G_W;
 
   input wire clk;
   input wire rst_n;
@@ -84,7 +85,7 @@ module bz_comb (
   output reg [BZ_NRU-1:0] comb_ev_late;
   output reg [BZ_NRU-1:0] comb_ev_frame;
   output wire comb_norm_valid;
-  output wire [BZ_NUSR*BZ_GACC_W-1:0] comb_norm_gd;
+  output wire [BZ_NUSR*COMB_G_W-1:0] comb_norm_gd;
   output wire [GO_BUS_W-1:0] comb_norm_go;
   output wire [BZ_NUSR-1:0] comb_norm_mask;
   output wire [COMB_K_W-1:0] comb_norm_k;
@@ -141,6 +142,7 @@ module bz_comb (
   wire [BZ_NRU-1:0] comb_lane_g_past;
   wire [BZ_NRU-1:0] comb_lane_z_hit;
   wire [BZ_NRU-1:0] comb_lane_z_past;
+  wire [BZ_NRU-1:0] comb_lane_head;
   wire [BZ_NRU-1:0] comb_lane_pay_valid;
   wire [BZ_NRU*BZ_RU_W-1:0] comb_lane_data;
   wire [BZ_NRU-1:0] comb_lane_last;
@@ -168,6 +170,7 @@ module bz_comb (
           .lane_g_past(comb_lane_g_past[gr]),
           .lane_z_hit(comb_lane_z_hit[gr]),
           .lane_z_past(comb_lane_z_past[gr]),
+          .lane_head(comb_lane_head[gr]),
           .lane_pay_valid(comb_lane_pay_valid[gr]),
           .lane_data(comb_lane_data[gr*BZ_RU_W+:BZ_RU_W]),
           .lane_last(comb_lane_last[gr]),
@@ -181,6 +184,7 @@ module bz_comb (
   reg comb_al_kind_z_q;
   reg [BZ_CNT_W-1:0] comb_al_timer_q;
   reg comb_all_hit_q;
+  reg [BZ_NRU-1:0] comb_absent_q;
   reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_exp_q;
   reg [BZ_RU_EXP_W-1:0] comb_emax_q;
   reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_shift_q;
@@ -197,17 +201,21 @@ module bz_comb (
   wire comb_al_wait = (comb_al_state_q == COMB_AL_WAIT);
   wire comb_al_pay = (comb_al_state_q == COMB_AL_PAY);
 
-  // Next frame: z frames of the ingress slot go first, so a unit that sends
-  // the next slot's G early costs a block at most, not a slot.
-  wire comb_z_cand = |(comb_lane_z_hit | comb_lane_z_past);
-  wire comb_g_cand = |(comb_lane_g_hit | comb_lane_g_past);
+  // We open frames in queue order, the ingress slot's z frames first and the
+  // loader slot's G frame once the ingress has caught up with it. An early
+  // header from a unit that skipped ahead must not open a frame, or the units
+  // still on time would be counted late for it.
+  wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
+  wire comb_z_cand = comb_in_open && (|(comb_lane_z_hit | comb_lane_z_past));
+  wire comb_g_cand = comb_g_next && (|(comb_lane_g_hit | comb_lane_g_past));
   wire [BZ_NRU-1:0] comb_hit = comb_al_kind_z_q ? comb_lane_z_hit : comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_past = comb_al_kind_z_q ? comb_lane_z_past : comb_lane_g_past;
   wire comb_all_hit = &comb_hit;
 
-  // A lane that shows a later frame will never send this one, so once every
-  // lane shows either, the frame is late without waiting for the timer.
-  wire comb_settled = &(comb_hit | comb_past);
+  // A lane that shows a later frame will never send this one, and an absent
+  // lane is not waited for, so once every lane is one of these or shows the
+  // frame, the frame is late without waiting for the timer.
+  wire comb_settled = &(comb_hit | comb_past | comb_absent_q);
   wire comb_timeout = (comb_al_timer_q >= ctrl_late_timeout);
   wire comb_zb_ok = ctrl_in_erased || comb_spare_valid_q || seq_zb_free;
   wire comb_res_ok = !comb_al_kind_z_q || (comb_ctxq_in_ready && comb_zb_ok);
@@ -287,6 +295,7 @@ module bz_comb (
       comb_al_kind_z_q <= 1'b0;
       comb_al_timer_q <= {BZ_CNT_W{1'b0}};
       comb_all_hit_q <= 1'b0;
+      comb_absent_q <= {BZ_NRU{1'b0}};
       comb_exp_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
       comb_emax_q <= {BZ_RU_EXP_W{1'b0}};
       comb_shift_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
@@ -306,6 +315,9 @@ module bz_comb (
       comb_ev_late <= ({BZ_NRU{comb_expire}} & ~comb_hit) | comb_gap_late;
       comb_ev_frame <= ({BZ_NRU{comb_start}} & comb_lane_last) | comb_len_err | comb_lane_bad;
 
+      // A missed header marks a unit absent, and any header of its own clears it
+      comb_absent_q <= (comb_absent_q | ({BZ_NRU{comb_expire}} & ~comb_hit)) & ~comb_lane_head;
+
       case (comb_al_state_q)
         COMB_AL_IDLE: begin
           comb_al_timer_q <= {BZ_CNT_W{1'b0}};
@@ -318,7 +330,8 @@ module bz_comb (
           end
         end
         COMB_AL_WAIT: begin
-          if (!comb_all_hit && !(&comb_al_timer_q)) begin
+          // The timer starts with the first header of this frame, not of a later one
+          if ((|comb_hit) && !comb_all_hit && !(&comb_al_timer_q)) begin
             comb_al_timer_q <= comb_al_timer_q + 1'b1;
           end
           if (comb_expire || comb_start_err) begin

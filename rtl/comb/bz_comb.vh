@@ -14,6 +14,10 @@ localparam integer COMB_NVAL = 4;
 localparam integer COMB_HALF_W = COMB_VAL_W + 1;
 localparam integer COMB_SUM_W = COMB_VAL_W + 2;
 localparam integer COMB_WIDE_W = COMB_SUM_W + 31;
+// Combined G entries handed to the normalize path. At s = 15 every value
+// beyond 33 signed bits gives a saturated mantissa, so we saturate to 33 bits
+// and lose nothing. At 32 bits sums between 2^31 and 2^32 would be cut short.
+localparam integer COMB_G_W = BZ_GACC_W + 1;
 localparam integer COMB_ZHALF_W = BZ_MANT_W + 1;
 localparam integer COMB_ZWIDE_W = BZ_MANT_W + 32;
 localparam integer COMB_J_W = 5;

@@ -1,8 +1,8 @@
 // Combiner datapath: rescale, sum and format one lockstep beat per cycle.
 // Each of the sixteen mantissas of a beat is rounded down to the largest
 // exponent of its frame and the four units are summed. G sums become exact
-// 32-bit entries collected over the 18 beats of a subcarrier for the
-// normalize path, z sums are rounded by the subcarrier's G exponent and
+// entries, saturated to 33 bits, collected over the 18 beats of a subcarrier
+// for the normalize path, z sums are rounded by the subcarrier's G exponent and
 // collected over 4 beats into one z buffer word.
 module bz_comb_dp (
     clk,
@@ -38,7 +38,7 @@ module bz_comb_dp (
 
   localparam integer NV = BZ_NRU * COMB_NVAL;
   localparam integer NENTRY = BZ_NUSR + BZ_NOFF;
-  localparam integer GO_BUS_W = 2 * BZ_NOFF * BZ_GACC_W;
+  localparam integer GO_BUS_W = 2 * BZ_NOFF * COMB_G_W;
 
   input wire clk;
   input wire rst_n;
@@ -56,7 +56,7 @@ module bz_comb_dp (
   output wire dp_g_busy;
   output wire dp_norm_valid;
   output wire [COMB_K_W-1:0] dp_norm_k;
-  output wire [BZ_NUSR*BZ_GACC_W-1:0] dp_norm_gd;
+  output wire [BZ_NUSR*COMB_G_W-1:0] dp_norm_gd;
   output wire [GO_BUS_W-1:0] dp_norm_go;
   output wire comb_gexp_rd_en;
   output wire [COMB_GBUF_W-1:0] comb_gexp_rd_buf;
@@ -67,19 +67,19 @@ module bz_comb_dp (
   output wire [COMB_K_W-1:0] comb_z_wr_addr;
   output wire [BZ_Z_W-1:0] comb_z_wr_data;
 
-  function [BZ_GACC_W-1:0] dp_sat_g;
+  function [COMB_G_W-1:0] dp_sat_g;
     input [COMB_WIDE_W-1:0] value;
     reg over;
     reg under;
     begin
-      under = value[COMB_WIDE_W-1] && !(&value[COMB_WIDE_W-2:BZ_GACC_W-1]);
-      over  = !value[COMB_WIDE_W-1] && (|value[COMB_WIDE_W-2:BZ_GACC_W-1]);
+      under = value[COMB_WIDE_W-1] && !(&value[COMB_WIDE_W-2:COMB_G_W-1]);
+      over  = !value[COMB_WIDE_W-1] && (|value[COMB_WIDE_W-2:COMB_G_W-1]);
       if (over) begin
-        dp_sat_g = {1'b0, {(BZ_GACC_W - 1) {1'b1}}};
+        dp_sat_g = {1'b0, {(COMB_G_W - 1) {1'b1}}};
       end else if (under) begin
-        dp_sat_g = {1'b1, {(BZ_GACC_W - 1) {1'b0}}};
+        dp_sat_g = {1'b1, {(COMB_G_W - 1) {1'b0}}};
       end else begin
-        dp_sat_g = value[BZ_GACC_W-1:0];
+        dp_sat_g = value[COMB_G_W-1:0];
       end
     end
   endfunction
@@ -297,7 +297,7 @@ module bz_comb_dp (
   reg [COMB_J_W-1:0] dp_j_s5;
   reg [COMB_K_W-1:0] dp_k_s5;
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s5;
-  reg [BZ_GACC_W-1:0] dp_g_s5[0:COMB_NVAL-1];
+  reg [COMB_G_W-1:0] dp_g_s5[0:COMB_NVAL-1];
   reg [COMB_ZHALF_W-1:0] dp_zhalf_s5[0:COMB_NVAL-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -335,8 +335,8 @@ module bz_comb_dp (
     end
   end
 
-  reg [BZ_GACC_W-1:0] dp_gre_s6[0:NENTRY-1];
-  reg [BZ_GACC_W-1:0] dp_gim_s6[BZ_NUSR:NENTRY-1];
+  reg [COMB_G_W-1:0] dp_gre_s6[0:NENTRY-1];
+  reg [COMB_G_W-1:0] dp_gim_s6[BZ_NUSR:NENTRY-1];
   reg [BZ_Z_W-1:0] dp_zword_s6;
   reg dp_norm_valid_s6;
   reg dp_z_wr_s6;
@@ -382,16 +382,16 @@ module bz_comb_dp (
   end
 
   // Outputs
-  reg [BZ_NUSR*BZ_GACC_W-1:0] dp_gd_bus;
+  reg [BZ_NUSR*COMB_G_W-1:0] dp_gd_bus;
   reg [GO_BUS_W-1:0] dp_go_bus;
 
   always @(*) begin
     for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
-      dp_gd_bus[idx*BZ_GACC_W+:BZ_GACC_W] = dp_gre_s6[idx];
+      dp_gd_bus[idx*COMB_G_W+:COMB_G_W] = dp_gre_s6[idx];
     end
     for (idx = 0; idx < BZ_NOFF; idx = idx + 1) begin
-      dp_go_bus[2*idx*BZ_GACC_W+:BZ_GACC_W] = dp_gre_s6[BZ_NUSR+idx];
-      dp_go_bus[(2*idx+1)*BZ_GACC_W+:BZ_GACC_W] = dp_gim_s6[BZ_NUSR+idx];
+      dp_go_bus[2*idx*COMB_G_W+:COMB_G_W] = dp_gre_s6[BZ_NUSR+idx];
+      dp_go_bus[(2*idx+1)*COMB_G_W+:COMB_G_W] = dp_gim_s6[BZ_NUSR+idx];
     end
   end
 

@@ -23,6 +23,7 @@ module bz_comb_lane (
     lane_g_past,
     lane_z_hit,
     lane_z_past,
+    lane_head,
     lane_pay_valid,
     lane_data,
     lane_last,
@@ -51,6 +52,7 @@ module bz_comb_lane (
   output wire lane_g_past;
   output wire lane_z_hit;
   output wire lane_z_past;
+  output wire lane_head;
   output wire lane_pay_valid;
   output wire [BZ_RU_W-1:0] lane_data;
   output wire lane_last;
@@ -129,8 +131,10 @@ module bz_comb_lane (
       ((lane_kind_g && lane_ld_ahead) || (lane_kind_z && !lane_ld_behind));
   assign lane_z_hit = lane_hdr && lane_kind_z && lane_in_open && lane_in_equal &&
       (lane_blk == lane_in_blk);
-  assign lane_z_past = lane_hdr && lane_kind_z && lane_in_open && (lane_in_ahead ||
-      (lane_in_equal && (lane_blk > lane_in_blk) && lane_blk_valid));
+  // A G frame of a later slot follows every z frame of the ingress slot
+  assign lane_z_past = lane_hdr && lane_in_open && ((lane_kind_g && lane_in_ahead) ||
+      (lane_kind_z && (lane_in_ahead || (lane_in_equal && (lane_blk > lane_in_blk) && lane_blk_valid))));
+  assign lane_head = lane_hdr;
 
   assign lane_bad = lane_hdr && (lane_kind_bad || lane_z_bad);
 

@@ -33,6 +33,7 @@ module bz_distributed_top (
   localparam integer SAMPLE2_W = 2 * BZ_CPLX_W;
   localparam integer SB_W = BZ_Z_W / 2;
   localparam integer NSC = BZ_NCTX * BZ_NUSR;
+  localparam integer NORM_ACC_W = BZ_GACC_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -89,8 +90,8 @@ module bz_distributed_top (
 
   // Normalize path and G buffers
   wire comb_norm_valid;
-  wire [BZ_NUSR*BZ_GACC_W-1:0] comb_norm_gd;
-  wire [2*BZ_NOFF*BZ_GACC_W-1:0] comb_norm_go;
+  wire [BZ_NUSR*NORM_ACC_W-1:0] comb_norm_gd;
+  wire [2*BZ_NOFF*NORM_ACC_W-1:0] comb_norm_go;
   wire [BZ_NUSR-1:0] comb_norm_mask;
   wire [BZ_LOG2NMAX-1:0] comb_norm_k;
   wire [1:0] comb_norm_gbuf;
@@ -283,7 +284,9 @@ module bz_distributed_top (
   );
 
   // The central build's normalize path and G buffers, fed by the combiner
-  bz_chan_norm u_norm (
+  bz_chan_norm #(
+      .NORM_ACC_W(NORM_ACC_W)
+  ) u_norm (
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .norm_in_valid    (comb_norm_valid),
