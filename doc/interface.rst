@@ -245,18 +245,19 @@ Offset      Name        Access  Contents
 0x01C       DESC_NOISE  RW      [15:0] noise_var
 0x020       DESC_PUSH   WO      any write queues the staged descriptor
 0x024       QUEUE       RO      [2:0] level, [7:4] next slot tag,
-                                [11:8] tag of the oldest queued slot, [16] full
+                                [11:8] tag of the oldest queued slot (the next
+                                slot tag when empty), [16] full
 0x028       LATE_TIMEOUT RW     [15:0] cycles, reset value 4096
 0x030       IRQ_STATUS  W1C     one bit per event class, below
 0x034       IRQ_ENABLE  RW      same bits, reset value 0
-0x040       ERR_DESC    RC      rejected pushes
-0x044       ERR_ANT     RC      antenna framing errors
-0x048       ERR_CHAN    RC      channel framing errors
-0x04C       SLOTS_DONE  RC      retired slots
-0x050+4r    RU_LATE     RC      late frames of radio unit r (r = 0 to 3)
-0x060+4r    RU_FRAME    RC      framing errors of radio unit r
-0x080+4u    LLR_SAT     RC      saturated LLRs of user u
-0x0A0+4u    PIVOT       RC      pivot clamps of user u
+0x040       ERR_DESC    RWC     rejected pushes
+0x044       ERR_ANT     RWC     antenna framing errors
+0x048       ERR_CHAN    RWC     channel framing errors
+0x04C       SLOTS_DONE  RWC     retired slots
+0x050+4r    RU_LATE     RWC     late frames of radio unit r (r = 0 to 3)
+0x060+4r    RU_FRAME    RWC     framing errors of radio unit r
+0x080+4u    LLR_SAT     RWC     saturated LLRs of user u
+0x0A0+4u    PIVOT       RWC     pivot clamps of user u
 0x0C0+4u    GAMMA       RO      [17:0] gamma of user u, UQ1.17
 0x0E0+4u    RHO         RO      [15:0] rho of user u, UQ0.16
 0x100       STATUS_TAG  RO      [3:0] block, [7:4] slot tag, [8] valid,
@@ -271,7 +272,7 @@ a field is out of range (N code 3, CP above N/2, passes 0 or above 4, blocks 0
 or above 14, noise_var 0). A rejected push returns PSLVERR, is not queued,
 adds one to ERR_DESC and sets the DESC_ERR interrupt bit.
 
-Counters (RC) are 16 bits, read as zero-extended words and saturate at
+Counters (RWC) are 16 bits, read as zero-extended words and saturate at
 0xFFFF. Any write clears a counter. When a clear and an event meet in one
 cycle, the event is counted after the clear, so the counter reads 1 (or the
 event's amount). LLR_SAT can grow by up to 8 in one cycle.
@@ -296,7 +297,7 @@ RU_LATE          4    an increment of any RU_LATE
 RU_FRAME         5    an increment of any RU_FRAME
 LLR_SAT          6    an increment of any LLR_SAT
 PIVOT            7    an increment of any PIVOT
-CNT_SAT          8    any counter reaching 0xFFFF
+CNT_SAT          8    any counter stepping up to 0xFFFF
 ================ ==== =====================================================
 
 Writing 1 to a bit of IRQ_STATUS clears it. When hardware sets a bit in the
