@@ -51,7 +51,7 @@ module bz_chan_norm (
   input wire [CHAN_K_W-1:0] mf_gexp_rd_addr;
   output wire [BZ_GEXP_W-1:0] chan_gexp_rd_data;
 
-  // Bit length minus 15, floored at 0. Twelve-bit estimates keep every
+  // Bit length minus 16, floored at 0. Twelve-bit estimates keep every
   // diagonal below 2^30, so the clamp at 15 only guards the combiner's input.
   function [BZ_GEXP_W-1:0] norm_exponent;
     input [NORM_ACC_W-1:0] value;

@@ -2,8 +2,8 @@
 // Each of the sixteen mantissas of a beat is rounded down to the largest
 // exponent of its frame and the four units are summed. G sums become exact
 // entries, saturated to 33 bits, collected over the 18 beats of a subcarrier
-// for the normalize path, z sums are rounded by the subcarrier's G exponent and
-// collected over 4 beats into one z buffer word.
+// for the normalize path, z sums are rounded by the subcarrier's G exponent
+// plus one and collected over 4 beats into one z buffer word.
 module bz_comb_dp (
     clk,
     rst_n,
@@ -231,7 +231,7 @@ module bz_comb_dp (
     end
   end
 
-  // Stage 4: sum of the four units, and d = s - e_max for z
+  // Stage 4: sum of the four units, and d = s + 1 - e_max for z
   reg dp_valid_s4;
   reg dp_end_s4;
   reg dp_kind_z_s4;
@@ -263,7 +263,7 @@ module bz_comb_dp (
       dp_k_s4 <= dp_k_s3;
       dp_zbuf_s4 <= dp_zbuf_s3;
       dp_emax_s4 <= dp_emax_s3;
-      dp_zd_s4 <= {2'b00, chan_gexp_rd_data} - {1'b0, dp_emax_s3};
+      dp_zd_s4 <= {2'b00, chan_gexp_rd_data} + {{BZ_RU_EXP_W{1'b0}}, 1'b1} - {1'b0, dp_emax_s3};
     end
   end
 

@@ -56,7 +56,7 @@ localparam integer BZ_GDIAG_W = BZ_NUSR * BZ_MANT_W;
 localparam integer BZ_GOFF_W = BZ_NOFF * BZ_CPLX_W;
 localparam integer BZ_G_W = BZ_GDIAG_W + BZ_GOFF_W + BZ_GEXP_W;
 localparam integer BZ_Z_W = BZ_NUSR * BZ_CPLX_W;
-localparam integer BZ_GMANT_TOP = 15;
+localparam integer BZ_GMANT_TOP = 16;
 
 // Solver formats
 localparam integer BZ_L_FRAC = 12;

@@ -1,7 +1,7 @@
-// Matched-filter datapath computing z = H^H y per subcarrier, scaled by s.
+// Matched-filter datapath computing z = H^H y per subcarrier, scaled by 2^-(s+1).
 // Each beat reads the eight H^H bank words of its antenna group and adds its
 // 64 conjugate products into the per-user sums. The eighth beat of a
-// subcarrier completes z, which is rounded by s and written to the z buffer.
+// subcarrier completes z, which is rounded by s + 1 and written to the z buffer.
 // Block-end markers ride the same pipeline so that handovers stay in order.
 module bz_mf_dp (
     clk,
@@ -167,7 +167,7 @@ module bz_mf_dp (
   end
 
   // Per user conj(h) y products, sums of four and of sixteen, the accumulator,
-  // then z rounded by s in two stages
+  // then z rounded by s + 1 in two stages
   generate
     for (gu = 0; gu < BZ_NUSR; gu = gu + 1) begin : g_user
       wire [4*BZ_NGRP*MF_PART_W-1:0] prod_s4;
@@ -263,8 +263,8 @@ module bz_mf_dp (
           acc_im_s7 <= (dp_group_q[6] == 3'd0) ? sum_im_ext : acc_im_s7 + sum_im_ext;
         end
         if (dp_sub_done_s7) begin
-          half_re_s8 <= $signed({acc_re_s7[BZ_ZACC_W-1], acc_re_s7, 1'b0}) >>> dp_exp_q[7];
-          half_im_s8 <= $signed({acc_im_s7[BZ_ZACC_W-1], acc_im_s7, 1'b0}) >>> dp_exp_q[7];
+          half_re_s8 <= $signed({{2{acc_re_s7[BZ_ZACC_W-1]}}, acc_re_s7}) >>> dp_exp_q[7];
+          half_im_s8 <= $signed({{2{acc_im_s7[BZ_ZACC_W-1]}}, acc_im_s7}) >>> dp_exp_q[7];
         end
       end
 

@@ -16,6 +16,7 @@ module bz_sol_col (
     col_v_in,
     col_t_in,
     col_lm_in,
+    col_qexp_in,
     col_floor_in,
     col_piv_in,
     col_valid_out,
@@ -25,6 +26,7 @@ module bz_sol_col (
     col_v_out,
     col_t_out,
     col_lm_out,
+    col_qexp_out,
     col_floor_out,
     col_piv_out
 );
@@ -62,6 +64,7 @@ module bz_sol_col (
   input wire [BZ_SOL_T_W-1:0] col_t_in;
   // verilator lint_on UNUSEDSIGNAL
   input wire [BZ_SOL_LM_W-1:0] col_lm_in;
+  input wire [BZ_SOL_QX_W-1:0] col_qexp_in;
   input wire [DW-1:0] col_floor_in;
   input wire [BZ_NUSR-1:0] col_piv_in;
   output wire col_valid_out;
@@ -71,6 +74,7 @@ module bz_sol_col (
   output wire [BZ_Z_W-1:0] col_v_out;
   output wire [BZ_SOL_T_W-1:0] col_t_out;
   output wire [BZ_SOL_LM_W-1:0] col_lm_out;
+  output wire [BZ_SOL_QX_W-1:0] col_qexp_out;
   output wire [DW-1:0] col_floor_out;
   output wire [BZ_NUSR-1:0] col_piv_out;
 
@@ -152,13 +156,14 @@ module bz_sol_col (
       .rcp_out_e(col_ye_s7)
   );
 
-  // Shifts f - 1 of the rounding by -ye - 12 (L, a) and -ye - 14 (v)
+  // Shifts f - 1 of the rounding by -ye - 12 (L), -ye - 12 - 2 q (a) and
+  // -ye - 15 (v)
   reg [4:0] col_shl_s8;
   reg [4:0] col_shv_s8;
   wire [BZ_FE_W-1:0] col_ye_inv = ~col_ye_s7;
-  // verilator lint_off UNUSEDSIGNAL  // the shifts lie in 2 to 21
+  // verilator lint_off UNUSEDSIGNAL  // the shifts lie in 1 to 21
   wire [BZ_FE_W-1:0] col_shl_full = col_ye_inv - 8'd12;
-  wire [BZ_FE_W-1:0] col_shv_full = col_ye_inv - 8'd14;
+  wire [BZ_FE_W-1:0] col_shv_full = col_ye_inv - 8'd15;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
@@ -191,6 +196,32 @@ module bz_sol_col (
       .hold_in_valid(col_vld[7]),
       .hold_in(col_lm_s7),
       .hold_out(col_lm_out)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL  // a needs q of the users up to the pivot
+  wire [BZ_SOL_QX_W-1:0] col_qexp_s8;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_QX_W),
+      .DEPTH(8)
+  ) u_qexp_dly8 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[0]),
+      .hold_in(col_qexp_in),
+      .hold_out(col_qexp_s8)
+  );
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_QX_W),
+      .DEPTH(BZ_SOL_COL_LAT - 8)
+  ) u_qexp_dly14 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(col_vld[8]),
+      .hold_in(col_qexp_s8),
+      .hold_out(col_qexp_out)
   );
 
   bz_sol_hold #(
@@ -385,15 +416,25 @@ module bz_sol_col (
         end
       end
 
+      // The shift of a can reach -9, a left shift, so its input has ten
+      // spare bits.
       if (i <= COL) begin : g_usat
+        reg [5:0] sha_s9;
+
+        always @(posedge clk) begin
+          sha_s9 <= {1'b0, col_shl_s8} - {2'b00, col_qexp_s8[i*BZ_SOL_QEXP_W+:BZ_SOL_QEXP_W], 1'b0};
+        end
+
         bz_sol_shrnd #(
-            .IN_W (PW),
+            .IN_W (PW + 10),
             .OUT_W(DW),
-            .USAT (1)
+            .USAT (1),
+            .SH_W (6),
+            .LSH  (1)
         ) u_shrnd (
             .clk(clk),
-            .shr_in(prod_q),
-            .shr_shm1(col_sh_s8),
+            .shr_in({{10{prod_q[PW-1]}}, prod_q}),
+            .shr_shm1(sha_s9),
             .shr_out(col_a_s11[i*DW+:DW])
         );
       end

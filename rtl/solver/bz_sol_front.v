@@ -1,5 +1,6 @@
-// Solver front end: masking, the residual r = z - G xbar, the loaded matrix
-// A = G + diag(Lm) and the pivot floor. The residual runs on one pair of
+// Solver front end: masking, the loaded diagonal and its equilibration
+// exponents q, the scaled matrix A = Q (G + diag(Lm)) Q, the residual
+// r = Q (z - G xbar) and the pivot floor. The residual runs on one pair of
 // users per cycle over four cycles, so its 64 multipliers serve all eight
 // users, and r leaves per pair as it is done. The initial sums of the factor
 // (P, from A) go to column 0 at stage BZ_SOL_FRONT_LAT, those of the forward
@@ -17,10 +18,11 @@ module bz_sol_front (
     fr_mask_s1,
     fr_erase_s1,
     fr_pass1_s1,
-    fr_p_s7,
+    fr_p_s8,
     fr_x_out,
-    fr_lm_s7,
-    fr_floor_s7
+    fr_lm_s8,
+    fr_qexp_s8,
+    fr_floor_s8
 );
   `include "bz_defs.vh"
   `include "bz_solver.vh"
@@ -32,8 +34,9 @@ module bz_sol_front (
   localparam integer MW = BZ_MANT_W;
   localparam integer DW = BZ_SOL_DIAG_W;
   localparam integer AD_W = DW + 2;
-  localparam integer RES_FRAC = BZ_SYM_FRAC;
-  localparam [RES_FRAC-1:0] RES_HALF = 14'h2000;
+  localparam integer QW = BZ_SOL_QEXP_W;
+  localparam integer BL_W = 5;
+  localparam [3:0] RES_SHM1 = 4'd14;
   localparam integer NPH = 4;
   localparam integer NPAIR = 2;
   localparam integer NPART = 4;
@@ -50,24 +53,38 @@ module bz_sol_front (
   input wire [BZ_NUSR-1:0] fr_mask_s1;
   input wire fr_erase_s1;
   input wire fr_pass1_s1;
-  output wire [BZ_SOL_P_W-1:0] fr_p_s7;
+  output wire [BZ_SOL_P_W-1:0] fr_p_s8;
   output wire [BZ_SOL_X_W-1:0] fr_x_out;
-  output wire [BZ_SOL_LM_W-1:0] fr_lm_s7;
-  output reg [DW-1:0] fr_floor_s7;
+  output wire [BZ_SOL_LM_W-1:0] fr_lm_s8;
+  output wire [BZ_SOL_QX_W-1:0] fr_qexp_s8;
+  output wire [DW-1:0] fr_floor_s8;
+
+  function [BL_W-1:0] fr_bitlen;
+    input [DW-1:0] value;
+    integer bit_idx;
+    begin
+      fr_bitlen = {BL_W{1'b0}};
+      for (bit_idx = 0; bit_idx < DW; bit_idx = bit_idx + 1) begin
+        if (value[bit_idx]) begin
+          fr_bitlen = bit_idx[BL_W-1:0] + 5'd1;
+        end
+      end
+    end
+  endfunction
 
   genvar u;
   genvar v;
   genvar q;
 
-  // Valid of stages 1 to 9
-  reg  [9:2] fr_vld_q;
-  wire [9:1] fr_vld = {fr_vld_q, fr_valid_s1};
+  // Valid of stages 1 to 10
+  reg  [10:2] fr_vld_q;
+  wire [10:1] fr_vld = {fr_vld_q, fr_valid_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fr_vld_q <= 8'd0;
+      fr_vld_q <= 9'd0;
     end else begin
-      fr_vld_q <= fr_vld[8:1];
+      fr_vld_q <= fr_vld[9:1];
     end
   end
 
@@ -169,28 +186,92 @@ module bz_sol_front (
   endgenerate
 
   // floor = max(1, Amax >> 10)
+  reg [DW-1:0] fr_floor_s7;
+  reg [DW-1:0] fr_floor_q;
+
   always @(posedge clk) begin
     if (fr_amax_shift < $signed({{(AD_W - 1) {1'b0}}, 1'b1})) begin
       fr_floor_s7 <= {{(DW - 1) {1'b0}}, 1'b1};
     end else begin
       fr_floor_s7 <= fr_amax_shift[DW-1:0];
     end
+    fr_floor_q <= fr_floor_s7;
   end
+
+  assign fr_floor_s8 = fr_floor_q;
 
   bz_sol_hold #(
       .WIDTH(BZ_SOL_LM_W),
-      .DEPTH(4)
+      .DEPTH(5)
   ) u_lm_hold (
       .clk(clk),
       .rst_n(rst_n),
       .hold_in_valid(fr_vld[3]),
       .hold_in(fr_lm_s3),
-      .hold_out(fr_lm_s7)
+      .hold_out(fr_lm_s8)
   );
 
-  // Initial factor sums P = A 2^12 + 2^11, lower triangle
+  // Equilibration exponents q = min(7, (bitlen(Amax) - bitlen(Ad)) / 2).
+  // The bit length of Amax is that of the OR of all diagonals, which saves
+  // the maximum tree. A negative diagonal, which only a corrupt G word can
+  // give, has bit length 0. q is held from stage 6 until the residual of the
+  // last pair has been shifted in stage 9.
+  reg [BZ_NUSR*BL_W-1:0] fr_blen_s5;
+  reg [BL_W-1:0] fr_blen_top_s5;
+  reg [BZ_NUSR*QW-1:0] fr_qexp_s6;
+  reg [BZ_NUSR*DW-1:0] fr_adiag_pos;
+  reg [DW-1:0] fr_adiag_or;
+  integer n;
+
+  always @(*) begin
+    fr_adiag_or = {DW{1'b0}};
+    for (n = 0; n < BZ_NUSR; n = n + 1) begin
+      fr_adiag_pos[n*DW+:DW] = fr_adiag_s4[n*AD_W+AD_W-1] ? {DW{1'b0}} : fr_adiag_s4[n*AD_W+:DW];
+      fr_adiag_or = fr_adiag_or | fr_adiag_pos[n*DW+:DW];
+    end
+  end
+
+  always @(posedge clk) begin
+    fr_blen_top_s5 <= fr_bitlen(fr_adiag_or);
+  end
+
+  generate
+    for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_qexp
+      // verilator lint_off UNUSEDSIGNAL  // the halving drops bit 0
+      wire [BL_W-1:0] gap = fr_blen_top_s5 - fr_blen_s5[u*BL_W+:BL_W];
+      // verilator lint_on UNUSEDSIGNAL
+
+      always @(posedge clk) begin
+        fr_blen_s5[u*BL_W+:BL_W] <= fr_bitlen(fr_adiag_pos[u*DW+:DW]);
+      end
+
+      always @(posedge clk) begin
+        if (fr_vld[5]) begin
+          fr_qexp_s6[u*QW+:QW] <= (gap[BL_W-1:1] > 4'd7) ? 3'd7 : gap[QW:1];
+        end
+      end
+    end
+  endgenerate
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_QX_W),
+      .DEPTH(2)
+  ) u_qexp_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(fr_vld[6]),
+      .hold_in(fr_qexp_s6),
+      .hold_out(fr_qexp_s8)
+  );
+
+  // Scaled matrix. The diagonal Ad 2^(2q) stays below 2^17, the off-diagonal
+  // go 2^(q[u] + q[v]) saturates to 18 bits. We leave a negative diagonal
+  // unscaled to keep it inside the sums. It cannot pass the pivot floor at
+  // any scale, so the clamp and every output stay the same.
   wire [BZ_GOFF_W-1:0] fr_go_s7;
   wire [BZ_NUSR*AD_W-1:0] fr_adiag_s7;
+  reg [BZ_NUSR*AD_W-1:0] fr_adiag_s8;
+  reg [BZ_GOFF_W-1:0] fr_go_s8;
 
   bz_sol_hold #(
       .WIDTH(BZ_GOFF_W),
@@ -215,21 +296,52 @@ module bz_sol_front (
   );
 
   generate
+    for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_ascale
+      always @(posedge clk) begin
+        if (fr_adiag_s7[u*AD_W+AD_W-1]) begin
+          fr_adiag_s8[u*AD_W+:AD_W] <= fr_adiag_s7[u*AD_W+:AD_W];
+        end else begin
+          fr_adiag_s8[u*AD_W+:AD_W] <= fr_adiag_s7[u*AD_W+:AD_W] << {fr_qexp_s6[u*QW+:QW], 1'b0};
+        end
+      end
+
+      for (v = u + 1; v < BZ_NUSR; v = v + 1) begin : g_off
+        localparam integer O = u * 7 - u * (u - 1) / 2 + (v - u - 1);
+        wire [MW-1:0] go_re = fr_go_s7[O*BZ_CPLX_W+:MW];
+        wire [MW-1:0] go_im = fr_go_s7[O*BZ_CPLX_W+MW+:MW];
+        reg  [  QW:0] shift_s7;
+        wire [  47:0] wide_re = {{(48 - MW) {go_re[MW-1]}}, go_re} << shift_s7;
+        wire [  47:0] wide_im = {{(48 - MW) {go_im[MW-1]}}, go_im} << shift_s7;
+
+        always @(posedge clk) begin
+          shift_s7 <= {1'b0, fr_qexp_s6[u*QW+:QW]} + {1'b0, fr_qexp_s6[v*QW+:QW]};
+        end
+
+        always @(posedge clk) begin
+          fr_go_s8[O*BZ_CPLX_W+:MW] <= sol_sat18(wide_re);
+          fr_go_s8[O*BZ_CPLX_W+MW+:MW] <= sol_sat18(wide_im);
+        end
+      end
+    end
+  endgenerate
+
+  // Initial factor sums P = A 2^12 + 2^11, lower triangle
+  generate
     for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_prow
       for (v = 0; v <= u; v = v + 1) begin : g_pcol
         localparam integer PIJ = u * (u + 1) / 2 + v;
         if (v == u) begin : g_diag
-          wire [AD_W-1:0] a = fr_adiag_s7[u*AD_W+:AD_W];
-          assign fr_p_s7[PIJ*CACC_W+:CACC_W] = {
+          wire [AD_W-1:0] a = fr_adiag_s8[u*AD_W+:AD_W];
+          assign fr_p_s8[PIJ*CACC_W+:CACC_W] = {
             {ACC_W{1'b0}}, {(ACC_W - AD_W - BZ_L_FRAC) {a[AD_W-1]}}, a, BZ_SOL_HALF12
           };
         end else begin : g_off
           // A[u][v] = conj(go[v][u]) below the diagonal
           localparam integer O = v * 7 - v * (v - 1) / 2 + (u - v - 1);
-          wire [MW-1:0] a_re = fr_go_s7[O*BZ_CPLX_W+:MW];
-          wire [MW-1:0] a_im = fr_go_s7[O*BZ_CPLX_W+MW+:MW];
+          wire [MW-1:0] a_re = fr_go_s8[O*BZ_CPLX_W+:MW];
+          wire [MW-1:0] a_im = fr_go_s8[O*BZ_CPLX_W+MW+:MW];
           wire [  MW:0] a_im_neg = {(MW + 1) {1'b0}} - {a_im[MW-1], a_im};
-          assign fr_p_s7[PIJ*CACC_W+:CACC_W] = {
+          assign fr_p_s8[PIJ*CACC_W+:CACC_W] = {
             {(ACC_W - MW - 1 - BZ_L_FRAC) {a_im_neg[MW]}},
             a_im_neg,
             BZ_SOL_HALF12,
@@ -243,10 +355,12 @@ module bz_sol_front (
   endgenerate
 
   // Residual, users 2p and 2p + 1 in phase p: operands selected in stage
-  // 2 + p, products 3 + p, partial sums 4 + p, sum 5 + p, r from 7 + p
+  // 2 + p, products 3 + p, partial sums 4 + p, sum 5 + p, shift by 14 - q
+  // 6 + p, r from 8 + p
   wire [NPH-1:0] fr_phase_sel = fr_vld[5:2];
   wire [NPH-1:0] fr_phase_sum = fr_vld[8:5];
-  wire [NPAIR*2*ACC_W-1:0] fr_sum_s5;
+  wire [NPH-1:0] fr_phase_shift = fr_vld[9:6];
+  wire [NPAIR*2*ACC_W-1:0] fr_half_s7;
   wire [BZ_Z_W-1:0] fr_zm_s4;
 
   bz_sol_hold #(
@@ -364,21 +478,29 @@ module bz_sol_front (
         assign part[(NPART+v)*ACC_W+:ACC_W] = im_q;
       end
 
-      // zm 2^14 + 2^13 plus the partial sums
+      // zm 2^15 plus the partial sums, exact
       reg [BZ_CPLX_W-1:0] zm_sel;
+      reg [QW-1:0] qexp_sel;
       integer ph;
 
       always @(*) begin
-        zm_sel = {BZ_CPLX_W{1'b0}};
+        zm_sel   = {BZ_CPLX_W{1'b0}};
+        qexp_sel = {QW{1'b0}};
         for (ph = 0; ph < NPH; ph = ph + 1) begin
           zm_sel = zm_sel | ({BZ_CPLX_W{fr_phase_sum[ph]}} & fr_zm_s4[(2*ph+q)*BZ_CPLX_W+:BZ_CPLX_W]);
+          qexp_sel = qexp_sel | ({QW{fr_phase_shift[ph]}} & fr_qexp_s6[(2*ph+q)*QW+:QW]);
         end
       end
 
+      wire [3:0] shm1 = RES_SHM1 - {1'b0, qexp_sel};
+
       for (v = 0; v < 2; v = v + 1) begin : g_sum
         wire [MW-1:0] zm = zm_sel[v*MW+:MW];
-        wire signed [ACC_W-1:0] zterm = {{(ACC_W - MW - RES_FRAC) {zm[MW-1]}}, zm, RES_HALF};
+        wire signed [ACC_W-1:0] zterm = {
+          {(ACC_W - MW - BZ_SYM_FRAC - 1) {zm[MW-1]}}, zm, {(BZ_SYM_FRAC + 1) {1'b0}}
+        };
         reg signed [ACC_W-1:0] sum_q;
+        reg signed [ACC_W-1:0] half_q;
 
         always @(posedge clk) begin
           sum_q <= zterm + $signed(part[(v*NPART)*ACC_W+:ACC_W]) +
@@ -386,23 +508,31 @@ module bz_sol_front (
               $signed(part[(v*NPART+3)*ACC_W+:ACC_W]);
         end
 
-        assign fr_sum_s5[(q*2+v)*ACC_W+:ACC_W] = sum_q;
+        always @(posedge clk) begin
+          half_q <= sum_q >>> shm1;
+        end
+
+        assign fr_half_s7[(q*2+v)*ACC_W+:ACC_W] = half_q;
       end
     end
   endgenerate
 
-  // r = sat(rnd(zm 2^14 - S, 14), 18), caught per pair, and the initial
-  // forward-substitution sums X[i][8] = r 2^12 + 2^11
+  // r = sat(rnd(zm 2^15 - S, 15 - q), 18), caught per pair, and the initial
+  // forward-substitution sums X[i][8] = r 2^12 + 2^11. In pass 1 S is zero
+  // and the rounding is the exact shift zm 2^q.
   reg [BZ_Z_W-1:0] fr_r_q;
 
   generate
     for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_r
       for (v = 0; v < 2; v = v + 1) begin : g_part
-        wire [ACC_W-1:0] sum = fr_sum_s5[((u%2)*2+v)*ACC_W+:ACC_W];
+        wire [ACC_W-1:0] half = fr_half_s7[((u%2)*2+v)*ACC_W+:ACC_W];
+        // verilator lint_off UNUSEDSIGNAL  // the halving drops bit 0
+        wire [  ACC_W:0] inc = {half[ACC_W-1], half} + {{ACC_W{1'b0}}, 1'b1};
+        // verilator lint_on UNUSEDSIGNAL
+
         always @(posedge clk) begin
-          if (fr_vld[6+u/2]) begin
-            fr_r_q[u*BZ_CPLX_W+v*MW+:MW] <=
-                sol_sat18({{(48 - ACC_W + RES_FRAC) {sum[ACC_W-1]}}, sum[ACC_W-1:RES_FRAC]});
+          if (fr_vld[7+u/2]) begin
+            fr_r_q[u*BZ_CPLX_W+v*MW+:MW] <= sol_sat18({{(48 - ACC_W) {inc[ACC_W]}}, inc[ACC_W:1]});
           end
         end
       end

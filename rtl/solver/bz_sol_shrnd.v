@@ -1,13 +1,18 @@
 // Round half up by a variable shift of 1 or more, then saturate. Two stages:
 // the shift by f-1 first, then the increment and the final halving.
+// With LSH the shift is signed, and a negative f-1 shifts left by 1-f, so
+// that the halving leaves the exact product by 2^-f. IN_W must then hold
+// the input shifted left.
 module bz_sol_shrnd #(
     parameter integer IN_W  = 36,
     parameter integer OUT_W = 18,
-    parameter integer USAT  = 0
+    parameter integer USAT  = 0,
+    parameter integer SH_W  = 5,
+    parameter integer LSH   = 0
 ) (
     input  wire             clk,
     input  wire [ IN_W-1:0] shr_in,
-    input  wire [      4:0] shr_shm1,
+    input  wire [ SH_W-1:0] shr_shm1,
     output reg  [OUT_W-1:0] shr_out
 );
 
@@ -19,8 +24,15 @@ module bz_sol_shrnd #(
   wire shr_over;
   wire shr_under;
 
+  wire shr_left = (LSH != 0) && shr_shm1[SH_W-1];
+  wire [SH_W-1:0] shr_lsh = {SH_W{1'b0}} - shr_shm1;
+
   always @(posedge clk) begin
-    shr_part_s1 <= $signed(shr_in) >>> shr_shm1;
+    if (shr_left) begin
+      shr_part_s1 <= shr_in << shr_lsh;
+    end else begin
+      shr_part_s1 <= $signed(shr_in) >>> shr_shm1;
+    end
   end
 
   assign shr_inc  = {shr_part_s1[IN_W-1], shr_part_s1} + {{IN_W{1'b0}}, 1'b1};

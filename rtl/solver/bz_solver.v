@@ -2,8 +2,10 @@
 // and the gamma terms t, and t is summed over the pass. Subcarriers come at
 // most one every four cycles, and the multipliers and delay slots are shared
 // over those four cycles. Stage 1 registers the inputs, the front end runs to
-// stage 7, each LDL column takes 14 stages and the back substitution 22, and
+// stage 8, each LDL column takes 14 stages and the back substitution 22, and
 // the outputs are registered once more: BZ_SOL_LAT cycles, with no stall.
+// The solve runs on the equilibrated matrix, and the output register scales
+// each correction back by its own 2^q.
 module bz_solver (
     clk,
     rst_n,
@@ -28,6 +30,7 @@ module bz_solver (
 );
   `include "bz_defs.vh"
   `include "bz_solver.vh"
+  `include "bz_sol_func.vh"
 
   localparam integer CTRL_W = BZ_NUSR + BZ_PT_W + 2;
   localparam integer CTRL_DLY = BZ_SOL_LAT - 2;
@@ -95,6 +98,7 @@ module bz_solver (
   wire [BZ_Z_W-1:0] sol_v_bus[0:BZ_NUSR];
   wire [BZ_SOL_T_W-1:0] sol_t_bus[0:BZ_NUSR];
   wire [BZ_SOL_LM_W-1:0] sol_lm_bus[0:BZ_NUSR];
+  wire [BZ_SOL_QX_W-1:0] sol_qexp_bus[0:BZ_NUSR];
   wire [BZ_SOL_DIAG_W-1:0] sol_floor_bus[0:BZ_NUSR];
   wire [BZ_NUSR-1:0] sol_piv_bus[0:BZ_NUSR];
   wire [BZ_NUSR:0] sol_valid_bus;
@@ -123,10 +127,11 @@ module bz_solver (
       .fr_mask_s1(sol_mask_s1),
       .fr_erase_s1(sol_pt_s1[BZ_PT_ERASE_BIT]),
       .fr_pass1_s1(sol_pt_s1[BZ_PT_PASS1_BIT]),
-      .fr_p_s7(sol_p_bus[0]),
+      .fr_p_s8(sol_p_bus[0]),
       .fr_x_out(sol_x_bus[0]),
-      .fr_lm_s7(sol_lm_bus[0]),
-      .fr_floor_s7(sol_floor_bus[0])
+      .fr_lm_s8(sol_lm_bus[0]),
+      .fr_qexp_s8(sol_qexp_bus[0]),
+      .fr_floor_s8(sol_floor_bus[0])
   );
 
   assign sol_l_bus[0]   = {BZ_SOL_L_W{1'b0}};
@@ -149,6 +154,7 @@ module bz_solver (
           .col_v_in(sol_v_bus[j]),
           .col_t_in(sol_t_bus[j]),
           .col_lm_in(sol_lm_bus[j]),
+          .col_qexp_in(sol_qexp_bus[j]),
           .col_floor_in(sol_floor_bus[j]),
           .col_piv_in(sol_piv_bus[j]),
           .col_valid_out(sol_valid_bus[j+1]),
@@ -158,6 +164,7 @@ module bz_solver (
           .col_v_out(sol_v_bus[j+1]),
           .col_t_out(sol_t_bus[j+1]),
           .col_lm_out(sol_lm_bus[j+1]),
+          .col_qexp_out(sol_qexp_bus[j+1]),
           .col_floor_out(sol_floor_bus[j+1]),
           .col_piv_out(sol_piv_bus[j+1])
       );
@@ -180,6 +187,19 @@ module bz_solver (
       .bk_t_s0(sol_t_bus[BZ_NUSR]),
       .bk_e_out(sol_e_s),
       .bk_t_out(sol_t_s)
+  );
+
+  wire [BZ_SOL_QX_W-1:0] sol_qexp_s;
+
+  bz_sol_hold #(
+      .WIDTH(BZ_SOL_QX_W),
+      .DEPTH(BZ_SOL_BACK_LAT)
+  ) u_qexp_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_in_valid(sol_valid_bus[BZ_NUSR]),
+      .hold_in(sol_qexp_bus[BZ_NUSR]),
+      .hold_out(sol_qexp_s)
   );
 
   bz_sol_hold #(
@@ -222,12 +242,17 @@ module bz_solver (
       .hold_out(sol_ctrl_s)
   );
 
-  // Outputs
+  // Outputs, e = sat(es 2^q, 18)
   reg [BZ_NUSR*BZ_TSUM_W-1:0] sol_tsum_q;
   reg [BZ_PT_W-1:0] sol_t_pt_q;
 
   generate
     for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_out
+      wire [BZ_SOL_QEXP_W-1:0] qexp = sol_qexp_s[u*BZ_SOL_QEXP_W+:BZ_SOL_QEXP_W];
+      wire [BZ_MANT_W-1:0] es_re = sol_e_s[u*BZ_CPLX_W+:BZ_MANT_W];
+      wire [BZ_MANT_W-1:0] es_im = sol_e_s[u*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W];
+      wire [47:0] wide_re = {{(48 - BZ_MANT_W) {es_re[BZ_MANT_W-1]}}, es_re} << qexp;
+      wire [47:0] wide_im = {{(48 - BZ_MANT_W) {es_im[BZ_MANT_W-1]}}, es_im} << qexp;
       wire keep_t = sol_mask_s[u] && !sol_erase_s;
       wire [BZ_TSUM_W-1:0] t_ext = keep_t ? {{(BZ_TSUM_W - BZ_T_W) {1'b0}}, sol_t_s[u*BZ_T_W+:BZ_T_W]} :
           {BZ_TSUM_W{1'b0}};
@@ -235,7 +260,7 @@ module bz_solver (
 
       always @(posedge clk) begin
         sol_e_data[u*BZ_CPLX_W+:BZ_CPLX_W] <= sol_mask_s[u] ?
-            sol_e_s[u*BZ_CPLX_W+:BZ_CPLX_W] : {BZ_CPLX_W{1'b0}};
+            {sol_sat18(wide_im), sol_sat18(wide_re)} : {BZ_CPLX_W{1'b0}};
       end
 
       always @(posedge clk or negedge rst_n) begin

@@ -21,13 +21,15 @@ localparam integer BZ_SOL_X_W = BZ_NUSR * BZ_SOL_NRHS * BZ_SOL_CACC_W;
 localparam integer BZ_SOL_L_W = BZ_SOL_NLOW * BZ_CPLX_W;
 localparam integer BZ_SOL_T_W = BZ_NUSR * BZ_SOL_TACC_W;
 localparam integer BZ_SOL_LM_W = BZ_NUSR * BZ_SOL_DIAG_W;
+localparam integer BZ_SOL_QEXP_W = 3;
+localparam integer BZ_SOL_QX_W = BZ_NUSR * BZ_SOL_QEXP_W;
 
 // Rounding offsets folded into the sums
 localparam [11:0] BZ_SOL_HALF12 = 12'h800;
 localparam [11:0] BZ_SOL_HALF7 = 12'h040;
 
 // Stage counts: front end to column 0, per LDL column, back substitution
-localparam integer BZ_SOL_FRONT_LAT = 7;
+localparam integer BZ_SOL_FRONT_LAT = 8;
 localparam integer BZ_SOL_COL_LAT = 14;
 localparam integer BZ_SOL_BACK_LAT = 22;
 localparam integer BZ_SOL_LAT = BZ_SOL_FRONT_LAT + BZ_NUSR * BZ_SOL_COL_LAT + BZ_SOL_BACK_LAT + 1;
