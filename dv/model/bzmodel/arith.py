@@ -243,11 +243,11 @@ def solve_subcarrier(gd, go, s, zm, xb, lu, mask, erase, pass1, detail=False):
     q = [min(Q_MAX, fl(bitlen(amax) - bitlen(adiag[u]), 1)) for u in range(NUSR)]
     amat = [[(0, 0)] * NUSR for _ in range(NUSR)]
     for u in range(NUSR):
-        for v in range(NUSR):
-            if u == v:
-                amat[u][u] = (adiag[u] << (2 * q[u]), 0)
-            elif act[u] and act[v]:
+        amat[u][u] = (adiag[u] << (2 * q[u]) if adiag[u] > 0 else adiag[u], 0)
+        for v in range(u + 1, NUSR):
+            if act[u] and act[v]:
                 amat[u][v] = csat(cscale(gmat[u][v], 1 << (q[u] + q[v])), 18)
+                amat[v][u] = cconj(amat[u][v])
 
     # residual
     if pass1:

@@ -148,12 +148,13 @@ def solve(gd, go_re, go_im, s, zm_re, zm_im, xb_re, xb_im, lu, act, erase, pass1
     a_re = [[zero] * 8 for _ in range(8)]
     a_im = [[zero] * 8 for _ in range(8)]
     for u in range(8):
-        a_re[u][u] = adiag[:, u] << (2 * q[:, u])
-        for v in range(8):
-            if v != u:
-                shift = q[:, u] + q[:, v]
-                a_re[u][v] = sat(g_re[u][v] << shift, 18)
-                a_im[u][v] = sat(g_im[u][v] << shift, 18)
+        a_re[u][u] = np.where(adiag[:, u] > 0, adiag[:, u] << (2 * q[:, u]), adiag[:, u])
+        for v in range(u + 1, 8):
+            shift = q[:, u] + q[:, v]
+            a_re[u][v] = sat(g_re[u][v] << shift, 18)
+            a_im[u][v] = sat(g_im[u][v] << shift, 18)
+            a_re[v][u] = a_re[u][v]
+            a_im[v][u] = -a_im[u][v]
 
     # residual
     if pass1:
