@@ -15,6 +15,8 @@ sim_cmd = $(SIM_RUN) +incdir+rtl/include -f $(1) $(SIM_TOP_OPT) $(2) $(SIM_SEED_
 # Synthesis
 SYNTH ?= gatesyn
 SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches
+SYNTH_SCRIPT = tools/synth.tcl
+SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT)
 
 # Place and route, equivalence
 PNR ?= laypnr
