@@ -1,5 +1,6 @@
 # Bronzite-IBDFE build and test entry points
 include tools/tools.mk
+include syn/synth.mk
 
 PYTHON ?= python3
 BUILD ?= build
