@@ -164,25 +164,15 @@ module bz_sol_hold_chk (
 
 endmodule
 
-module bz_sol_col_chk (
+module bz_sol_phase_chk (
     input logic clk,
     input logic rst_n,
-    input logic [3:0] col_phase_sel,
-    input logic [3:0] col_msq_phase,
-    input logic [3:0] col_t_phase
+    input logic [3:0] phase_live
 );
 
-  a_cm_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_phase_sel))
-  else $error("solver: two update phases live at once");
-
-  a_msq_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_msq_phase))
-  else $error("solver: two square phases live at once");
-
-  a_t_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(col_t_phase))
-  else $error("solver: two gamma phases live at once");
+  a_one_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(phase_live))
+  else $error("solver: two phases of a shared multiplier live at once");
 
 endmodule
 
@@ -192,10 +182,20 @@ bind bz_sol_hold bz_sol_hold_chk u_bz_sol_hold_chk (
     .hold_in_valid(hold_in_valid)
 );
 
-bind bz_sol_col bz_sol_col_chk u_bz_sol_col_chk (
+bind bz_sol_upd bz_sol_phase_chk u_bz_sol_upd_phase_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .col_phase_sel(col_phase_sel),
-    .col_msq_phase(col_vld[4:1]),
-    .col_t_phase(col_vld[14:11])
+    .phase_live(upd_vld[13:10])
+);
+
+bind bz_sol_col bz_sol_phase_chk u_bz_sol_msq_phase_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase_live(col_vld[4:1])
+);
+
+bind bz_sol_col bz_sol_phase_chk u_bz_sol_t_phase_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .phase_live(col_vld[14:11])
 );
