@@ -35,6 +35,7 @@ TEST_TARGETS := test-model test-solver test-xform test-top test-dist
 test: $(TEST_TARGETS)
 
 -include dv/model/model.mk
+-include dv/model/dist.mk
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
 -include dv/tb_dist/tb.mk

@@ -179,6 +179,10 @@ module bz_tbd;
   int           ru_span_limit = 0;
   bit           reset_test = 0;
   int           reset_wait = 200000;
+  string        ru_pace = "";
+  int           ru_lead = -1;
+  int           max_latency = 0;
+  int           max_ru_stall = -1;
 
   // case files
   logic  [31:0] desc_size           [ $];
@@ -583,7 +587,163 @@ module bz_tbd;
     else check(tag_after == 0, $sformatf("STATUS_TAG reads %08h with no status update", tag_after));
   endtask
 
+  // Block period of every queued slot, (N + CP) samples at 30.72 Msps on the
+  // 480 MHz clock
+  task automatic pace_units();
+    int periods[$];
+    int symbols;
+    if (ru_pace != "burst" && ru_pace != "spread")
+      $fatal(1, "[tbd] +ru_pace=%s, expected burst or spread", ru_pace);
+    for (int i = 0; i < desc_size.size(); i++) begin
+      if (desc_reject[i]) continue;
+      symbols = (64 << desc_size[i][1:0]) + desc_size[i][16:8];
+      periods.push_back((symbols * 125) / 8);
+    end
+    u_ru0.pace(ru_lead, periods, ru_pace == "spread");
+    u_ru1.pace(ru_lead, periods, ru_pace == "spread");
+    u_ru2.pace(ru_lead, periods, ru_pace == "spread");
+    u_ru3.pace(ru_lead, periods, ru_pace == "spread");
+  endtask
+
+  // Radio-unit backpressure, counted on each port from its first accepted
+  // beat, and block latency from the last unit's z TLAST of a block to the
+  // last LLR beat of that block
+  int          ru_stall             [NumUnits];
+  int          ru_stall_run         [NumUnits];
+  bit          stall_trace = 0;
+  bit          ru_started           [NumUnits];
+  bit          ru_in_frame          [NumUnits];
+  logic [ 8:0] ru_frame_key         [NumUnits];
+  int          z_done_cycle         [int];
+  bit          llr_open = 0;
+  logic [ 8:0] llr_block;
+  int          llr_done_cycle;
+  int          latency_count = 0;
+  int          latency_max = 0;
+  longint      latency_sum = 0;
+  logic [ 7:0] latency_max_key;
+
+  task automatic restart_measurements();
+    for (int r = 0; r < NumUnits; r++) begin
+      ru_stall[r] = 0;
+      ru_stall_run[r] = 0;
+      ru_started[r] = 0;
+      ru_in_frame[r] = 0;
+    end
+    z_done_cycle.delete();
+    llr_open = 0;
+    latency_count = 0;
+    latency_max = 0;
+    latency_sum = 0;
+  endtask
+
+  initial restart_measurements();
+
+  // An LLR block ends when the next one starts or the case drains, because
+  // users of a block interleave.
+  task automatic close_llr_block();
+    int latency;
+    if (!llr_open) return;
+    llr_open = 0;
+    if (llr_block[8] || !z_done_cycle.exists(llr_block[7:0])) return;
+    latency = llr_done_cycle - z_done_cycle[llr_block[7:0]];
+    z_done_cycle.delete(llr_block[7:0]);
+    $display("[meas] block tag %0d blk %0d latency %0d cycles", llr_block[7:4], llr_block[3:0],
+             latency);
+    if (latency_count == 0 || latency > latency_max) begin
+      latency_max = latency;
+      latency_max_key = llr_block[7:0];
+    end
+    latency_count++;
+    latency_sum += latency;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NumUnits; r++) begin
+        if (s_ru_tvalid[r] && !s_ru_tready[r] && ru_started[r]) begin
+          ru_stall[r]++;
+          ru_stall_run[r]++;
+        end else if (ru_stall_run[r] > 0) begin
+          if (stall_trace)
+            $display("[meas] unit %0d held for %0d cycles up to cycle %0d, %s frame tag %0d blk %0d",
+                     r, ru_stall_run[r], bz_tbd_pkg::cycle, ru_frame_key[r][8] ? "z" : "G",
+                     ru_frame_key[r][7:4], ru_frame_key[r][3:0]);
+          ru_stall_run[r] = 0;
+        end
+        if (s_ru_tvalid[r] && s_ru_tready[r]) begin
+          ru_started[r] = 1;
+          if (!ru_in_frame[r])
+            ru_frame_key[r] = {s_ru_tdata[64*r+:2] == 2'd1, s_ru_tdata[64*r+4+:4],
+                               s_ru_tdata[64*r+8+:4]};
+          ru_in_frame[r] = !s_ru_tlast[r];
+          if (s_ru_tlast[r] && ru_frame_key[r][8]) begin
+            if (!z_done_cycle.exists(ru_frame_key[r][7:0]) ||
+                z_done_cycle[ru_frame_key[r][7:0]] < bz_tbd_pkg::cycle)
+              z_done_cycle[ru_frame_key[r][7:0]] = bz_tbd_pkg::cycle;
+          end
+        end
+      end
+      if (m_llr_tvalid && m_llr_tready) begin
+        if (llr_open && m_llr_tuser != llr_block) close_llr_block();
+        llr_open = 1;
+        llr_block = m_llr_tuser;
+        llr_done_cycle = bz_tbd_pkg::cycle;
+      end
+    end
+  end
+
+  function automatic int max_of4(input int a, input int b, input int c, input int d);
+    int m;
+    m = a;
+    if (b > m) m = b;
+    if (c > m) m = c;
+    if (d > m) m = d;
+    return m;
+  endfunction
+
+  task automatic report_measurements();
+    int stall_total;
+    close_llr_block();
+    stall_total = 0;
+    for (int r = 0; r < NumUnits; r++) stall_total += ru_stall[r];
+    $display(
+        "[meas] case %s: radio-unit backpressure %0d cycles after the first beat (units %0d %0d %0d %0d)",
+        case_name, stall_total, ru_stall[0], ru_stall[1], ru_stall[2], ru_stall[3]);
+    if (ru_pace != "")
+      $display(
+          "[meas] case %s: %s pacing, z frames behind their release %0d %0d %0d %0d, by at most %0d cycles",
+          case_name, ru_pace, u_ru0.pace_late_frames, u_ru1.pace_late_frames,
+          u_ru2.pace_late_frames, u_ru3.pace_late_frames, max_of4(
+          u_ru0.pace_late_max, u_ru1.pace_late_max, u_ru2.pace_late_max, u_ru3.pace_late_max));
+    if (latency_count > 0)
+      $display(
+          "[meas] case %s: block latency over %0d blocks: mean %0d, max %0d (tag %0d blk %0d)",
+          case_name,
+          latency_count,
+          latency_sum / latency_count,
+          latency_max,
+          latency_max_key[7:4],
+          latency_max_key[3:0]
+      );
+    else $display("[meas] case %s: no block latency measured", case_name);
+    if (max_latency > 0)
+      check(latency_count > 0 && latency_max <= max_latency, $sformatf(
+            "block latency %0d cycles over %0d blocks, target %0d",
+            latency_max,
+            latency_count,
+            max_latency
+            ));
+    if (max_ru_stall >= 0)
+      check(stall_total <= max_ru_stall, $sformatf(
+            "radio-unit backpressure %0d cycles after the first beat, target %0d",
+            stall_total,
+            max_ru_stall
+            ));
+  endtask
+
   task automatic restart_models();
+    restart_measurements();
     accepted = 0;
     queue_level = 0;
     case_done = 0;
@@ -690,6 +850,11 @@ module bz_tbd;
     if (sink_mode == "ready") ready_pct = 100;
     reset_test = $test$plusargs("reset_test");
     void'($value$plusargs("max_errors=%d", u_sb.max_errors));
+    void'($value$plusargs("ru_pace=%s", ru_pace));
+    void'($value$plusargs("ru_lead=%d", ru_lead));
+    void'($value$plusargs("max_latency=%d", max_latency));
+    void'($value$plusargs("max_ru_stall=%d", max_ru_stall));
+    stall_trace = $test$plusargs("ru_trace");
     if ($test$plusargs("ru_trace")) begin
       u_ru0.trace = 1;
       u_ru1.trace = 1;
@@ -705,6 +870,7 @@ module bz_tbd;
     u_ru2.load({case_dir, "/ru2.txt"});
     u_ru3.load({case_dir, "/ru3.txt"});
     load_timing({case_dir, "/timing.txt"});
+    if (ru_pace != "") pace_units();
     u_sb.load({case_dir, "/llr.txt"}, case_name);
     if (watchdog < 4 * late_timeout + 10000) watchdog = 4 * late_timeout + 10000;
     $display("[tbd] case %s: %0d descriptors, RU beats %0d %0d %0d %0d, LATE_TIMEOUT %0d",
@@ -760,6 +926,7 @@ module bz_tbd;
       if (watchdog_fired) errors++;
       u_sb.final_check();
     end
+    report_measurements();
 
     $display("[tbd] case %s: %0d cycles, %0d RU beats, %0d LLR beats, %0d stalled LLR cycles",
              case_name, bz_tbd_pkg::cycle, ru_beats, llr_beats, u_sink.stall_cycles);

@@ -27,6 +27,12 @@ module bz_tbd_ru_src #(
   int          gate_edge       [$];
   int          gate_cycles     [$];
 
+  // Pacing: earliest header cycle of a frame, counted from the start, and the
+  // span its payload is spread over (0 sends it as a burst). -1 leaves the
+  // frame unpaced.
+  int          frame_release   [$];
+  int          frame_spread    [$];
+
   // settings
   bit          enable = 0;
   int          skew = 0;
@@ -40,6 +46,10 @@ module bz_tbd_ru_src #(
   bit          planned = 0;
   int          hold_until = 0;
   int          frames_sent = 0;
+  int          start_cycle = -1;
+  int          pace_due = 0;
+  int          pace_late_max = 0;
+  int          pace_late_frames = 0;
 
   function automatic bit done();
     return index >= beat_data.size();
@@ -55,6 +65,9 @@ module bz_tbd_ru_src #(
     planned = 0;
     hold_until = 0;
     frames_sent = 0;
+    start_cycle = -1;
+    pace_late_max = 0;
+    pace_late_frames = 0;
   endtask
 
   function automatic int frame_count();
@@ -101,6 +114,8 @@ module bz_tbd_ru_src #(
     gate_frame.delete();
     gate_edge.delete();
     gate_cycles.delete();
+    frame_release.delete();
+    frame_spread.delete();
     for (int f = 0; f < frame_first.size(); f++) begin
       frame_delay.push_back(0);
       stall_after.push_back(-1);
@@ -109,6 +124,8 @@ module bz_tbd_ru_src #(
       gate_frame.push_back(0);
       gate_edge.push_back(0);
       gate_cycles.push_back(0);
+      frame_release.push_back(-1);
+      frame_spread.push_back(0);
     end
   endtask
 
@@ -134,6 +151,34 @@ module bz_tbd_ru_src #(
     gate_cycles[frame] = guard;
   endtask
 
+  function automatic int frame_length(input int frame);
+    if (frame + 1 < frame_first.size()) return frame_first[frame+1] - frame_first[frame];
+    return beat_data.size() - frame_first[frame];
+  endfunction
+
+  // Releases every z frame one block period after the previous one, the
+  // first at lead cycles after the start. The period of a frame comes from
+  // the slot its tag names, in queue order. G frames stay unpaced, so each
+  // goes out right after the frame before it. A negative lead releases the
+  // first z frame when the frames ahead of it have had time to pass.
+  task automatic pace(input int lead, input int slot_period[$], input bit spread_payload);
+    int slot;
+    int due;
+    logic [63:0] head;
+    if (slot_period.size() == 0) return;
+    slot = 0;
+    due  = lead;
+    for (int f = 0; f < frame_first.size(); f++) begin
+      head = beat_data[frame_first[f]];
+      if (head[1:0] != 2'd1) continue;
+      while (slot < slot_period.size() - 1 && slot % 16 != head[7:4]) slot++;
+      if (due < 0) due = frame_first[f];
+      frame_release[f] = due;
+      frame_spread[f]  = spread_payload ? slot_period[slot] : 0;
+      due += slot_period[slot];
+    end
+  endtask
+
   function automatic int draw(input int range);
     if (range <= 1) return 0;
     return $unsigned($random(rng)) % range;
@@ -156,9 +201,16 @@ module bz_tbd_ru_src #(
             gate_cycles[frame];
         if (opened > start) start = opened;
       end
+      if (frame_release[frame] >= 0) begin
+        pace_due = start_cycle + frame_release[frame];
+        if (pace_due > start) start = pace_due;
+      end
       hold_until = start + frame_delay[frame] + draw(jitter + 1);
     end else if (offset == stall_after[frame] + 1) begin
       hold_until = now + stall_cycles[frame];
+    end else if (frame_spread[frame] > 0) begin
+      hold_until = pace_due + (offset * frame_spread[frame]) / frame_length(frame);
+      if (hold_until < now) hold_until = now;
     end else if (gap_pct > 0 && draw(100) < gap_pct) begin
       hold_until = now + 1 + draw(3);
     end else begin
@@ -189,6 +241,12 @@ module bz_tbd_ru_src #(
       if (tvalid && tready) begin
         if (index == frame_first[beat_frame[index]]) begin
           bz_tbd_pkg::note(UNIT, beat_frame[index], 0, bz_tbd_pkg::cycle);
+          // A header offered at its release is accepted one edge later at the earliest.
+          if (frame_release[beat_frame[index]] >= 0 && bz_tbd_pkg::cycle > pace_due + 1) begin
+            pace_late_frames++;
+            if (bz_tbd_pkg::cycle - pace_due - 1 > pace_late_max)
+              pace_late_max = bz_tbd_pkg::cycle - pace_due - 1;
+          end
           if (trace)
             $display(
                 "[ru%0d] cycle %0d: frame %0d header %016h",
@@ -209,6 +267,7 @@ module bz_tbd_ru_src #(
       if (tvalid && !tready) begin
         // hold the beat
       end else if (enable && !done()) begin
+        if (start_cycle < 0) start_cycle = bz_tbd_pkg::cycle;
         if (!planned) planned = plan_beat(bz_tbd_pkg::cycle);
         if (planned && bz_tbd_pkg::cycle >= hold_until) present();
         else idle();

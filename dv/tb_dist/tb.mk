@@ -50,3 +50,5 @@ test-dist: $(DIST_RESULTS)
 	@pass=$$(grep -l PASS $(DIST_RESULTS) | wc -l); total=$(words $(DIST_RESULTS)); \
 	echo "$$pass passed, $$((total - pass)) failed"; \
 	[ $$pass -eq $$total ]
+
+-include dv/tb_dist/perf.mk

@@ -4,8 +4,8 @@
 
 // Skew FIFO per radio unit
 localparam integer COMB_BEAT_W = BZ_RU_W + 1;
-localparam integer COMB_FIFO_DEPTH = 8;
-localparam integer COMB_FIFO_AW = 3;
+localparam integer COMB_FIFO_DEPTH = 32;
+localparam integer COMB_FIFO_AW = 5;
 
 // Frame header and payload
 localparam integer COMB_KIND_W = 2;
