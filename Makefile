@@ -40,6 +40,15 @@ test: $(TEST_TARGETS)
 -include dv/tb/tb.mk
 -include dv/tb_dist/tb.mk
 -include dv/perf/perf.mk
+-include dv/formal/formal.mk
+
+# Mutants: deliberate one-line test bugs, each applied to a copy of the tree
+MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb
+MUTANT_JOBS ?= $(shell nproc)
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -49,7 +49,7 @@ def rtl_files():
     found = []
     for unit in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         folder = os.path.join(ROOT, "rtl", unit)
-        if unit in ("include", "common") or not os.path.isdir(folder):
+        if unit in ("include", "common", "top") or not os.path.isdir(folder):
             continue
         for name in sorted(os.listdir(folder)):
             path = os.path.join(folder, name)
@@ -149,7 +149,7 @@ def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
-    for name in ("rtl", "dv", "tools", "scripts", "Makefile"):
+    for name in ("rtl", "dv", "tools", "scripts", "syn", "Makefile"):
         source = os.path.join(ROOT, name)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(dest, name), ignore=shutil.ignore_patterns("__pycache__"))
@@ -176,9 +176,8 @@ def run_one(row, timeout):
     copy_tree(dest)
     if not apply(row, dest):
         return "gone", "line changed since the draw"
-    build = subprocess.run(
-        ["make", "-s", "lint-central"], cwd=dest, capture_output=True, text=True
-    )
+    lint = "lint-distributed" if row["unit"] == "comb" else "lint-central"
+    build = subprocess.run(["make", "-s", lint], cwd=dest, capture_output=True, text=True)
     if build.returncode != 0:
         return "no-build", build.stdout[-400:] + build.stderr[-400:]
     try:
