@@ -1,8 +1,9 @@
 // Gram engine computing G = H^H H of one subcarrier from the loader's beats.
 // Eight beats of one antenna group (users 0 to 7) fill the transpose register,
 // which is then copied into a shift register that hands one antenna vector
-// per cycle to the rank-1 update. After the 64th antenna of a subcarrier the
-// exact sums leave for one cycle on gram_out_*.
+// per cycle to the rank-1 update, and every product takes its operands from a
+// register copy of its own. After the 64th antenna of a subcarrier the exact
+// sums leave for one cycle on gram_out_*.
 module bz_chan_gram (
     clk,
     rst_n,
@@ -97,6 +98,31 @@ module bz_chan_gram (
     end
   endgenerate
 
+  // Operand copies. Each user's word feeds 30 multipliers, so every product
+  // takes its operands from registers of its own and every entry has its own
+  // accumulate flag. The keep attributes stop synthesis from merging the equal
+  // copies back into one wide fan-out.
+  reg gram_valid_o;
+  reg gram_first_o;
+  reg gram_last_o;
+  reg [CHAN_K_W-1:0] gram_k_o;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_valid_o <= 1'b0;
+    end else begin
+      gram_valid_o <= gram_upd_active_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gram_upd_active_q) begin
+      gram_first_o <= (gram_upd_group_q == 3'd0) && (gram_upd_ant_q == 3'd0);
+      gram_last_o  <= (gram_upd_group_q == LAST_IDX) && (gram_upd_ant_q == LAST_IDX);
+      gram_k_o     <= gram_upd_k_q;
+    end
+  end
+
   // Products, each in its own stage
   reg gram_valid_p;
   reg gram_first_p;
@@ -107,21 +133,20 @@ module bz_chan_gram (
     if (!rst_n) begin
       gram_valid_p <= 1'b0;
     end else begin
-      gram_valid_p <= gram_upd_active_q;
+      gram_valid_p <= gram_valid_o;
     end
   end
 
   always @(posedge clk) begin
-    if (gram_upd_active_q) begin
-      gram_first_p <= (gram_upd_group_q == 3'd0) && (gram_upd_ant_q == 3'd0);
-      gram_last_p  <= (gram_upd_group_q == LAST_IDX) && (gram_upd_ant_q == LAST_IDX);
-      gram_k_p     <= gram_upd_k_q;
+    if (gram_valid_o) begin
+      gram_first_p <= gram_first_o;
+      gram_last_p  <= gram_last_o;
+      gram_k_p     <= gram_k_o;
     end
   end
 
   // Pair sums and accumulation control
   reg gram_valid_s;
-  reg gram_first_s;
   reg gram_last_s;
   reg [CHAN_K_W-1:0] gram_k_s;
   reg gram_valid_a;
@@ -142,9 +167,8 @@ module bz_chan_gram (
 
   always @(posedge clk) begin
     if (gram_valid_p) begin
-      gram_first_s <= gram_first_p;
-      gram_last_s  <= gram_last_p;
-      gram_k_s     <= gram_k_p;
+      gram_last_s <= gram_last_p;
+      gram_k_s    <= gram_k_p;
     end
     if (gram_valid_s) begin
       gram_k_a <= gram_k_s;
@@ -154,6 +178,9 @@ module bz_chan_gram (
   // Diagonal entries |h_u|^2
   generate
     for (gu = 0; gu < BZ_NUSR; gu = gu + 1) begin : g_diag
+      (* keep *) reg signed [BZ_CHN_W-1:0] re_o;
+      (* keep *) reg signed [BZ_CHN_W-1:0] im_o;
+      (* keep *) reg first_s;
       reg signed [CHAN_PROD_W-1:0] prod_rr_p;
       reg signed [CHAN_PROD_W-1:0] prod_ii_p;
       reg signed [CHAN_PSUM_W-1:0] sum_s;
@@ -164,14 +191,19 @@ module bz_chan_gram (
 
       always @(posedge clk) begin
         if (gram_upd_active_q) begin
-          prod_rr_p <= gram_re[gu] * gram_re[gu];
-          prod_ii_p <= gram_im[gu] * gram_im[gu];
+          re_o <= gram_re[gu];
+          im_o <= gram_im[gu];
+        end
+        if (gram_valid_o) begin
+          prod_rr_p <= re_o * re_o;
+          prod_ii_p <= im_o * im_o;
         end
         if (gram_valid_p) begin
-          sum_s <= prod_rr_p + prod_ii_p;
+          sum_s   <= prod_rr_p + prod_ii_p;
+          first_s <= gram_first_p;
         end
         if (gram_valid_s) begin
-          acc_a <= gram_first_s ? sum_ext : acc_a + sum_ext;
+          acc_a <= first_s ? sum_ext : acc_a + sum_ext;
         end
       end
 
@@ -182,6 +214,15 @@ module bz_chan_gram (
     for (gu = 0; gu < BZ_NUSR - 1; gu = gu + 1) begin : g_row
       for (gv = gu + 1; gv < BZ_NUSR; gv = gv + 1) begin : g_col
         localparam integer OFF = gu * 7 - (gu * (gu - 1)) / 2 + (gv - gu - 1);
+        (* keep *) reg signed [BZ_CHN_W-1:0] rr_a_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] rr_b_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ii_a_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ii_b_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ri_a_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ri_b_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ir_a_o;
+        (* keep *) reg signed [BZ_CHN_W-1:0] ir_b_o;
+        (* keep *) reg first_s;
         reg signed [CHAN_PROD_W-1:0] prod_rr_p;
         reg signed [CHAN_PROD_W-1:0] prod_ii_p;
         reg signed [CHAN_PROD_W-1:0] prod_ri_p;
@@ -199,18 +240,29 @@ module bz_chan_gram (
 
         always @(posedge clk) begin
           if (gram_upd_active_q) begin
-            prod_rr_p <= gram_re[gu] * gram_re[gv];
-            prod_ii_p <= gram_im[gu] * gram_im[gv];
-            prod_ri_p <= gram_re[gu] * gram_im[gv];
-            prod_ir_p <= gram_im[gu] * gram_re[gv];
+            rr_a_o <= gram_re[gu];
+            rr_b_o <= gram_re[gv];
+            ii_a_o <= gram_im[gu];
+            ii_b_o <= gram_im[gv];
+            ri_a_o <= gram_re[gu];
+            ri_b_o <= gram_im[gv];
+            ir_a_o <= gram_im[gu];
+            ir_b_o <= gram_re[gv];
+          end
+          if (gram_valid_o) begin
+            prod_rr_p <= rr_a_o * rr_b_o;
+            prod_ii_p <= ii_a_o * ii_b_o;
+            prod_ri_p <= ri_a_o * ri_b_o;
+            prod_ir_p <= ir_a_o * ir_b_o;
           end
           if (gram_valid_p) begin
             sum_re_s <= prod_rr_p + prod_ii_p;
             sum_im_s <= prod_ri_p - prod_ir_p;
+            first_s  <= gram_first_p;
           end
           if (gram_valid_s) begin
-            acc_re_a <= gram_first_s ? sum_re_ext : acc_re_a + sum_re_ext;
-            acc_im_a <= gram_first_s ? sum_im_ext : acc_im_a + sum_im_ext;
+            acc_re_a <= first_s ? sum_re_ext : acc_re_a + sum_re_ext;
+            acc_im_a <= first_s ? sum_im_ext : acc_im_a + sum_im_ext;
           end
         end
 
@@ -222,6 +274,6 @@ module bz_chan_gram (
 
   assign gram_out_valid = gram_valid_a && gram_last_a;
   assign gram_out_k = gram_k_a;
-  assign gram_busy = gram_upd_active_q || gram_valid_p || gram_valid_s || gram_valid_a;
+  assign gram_busy = gram_upd_active_q || gram_valid_o || gram_valid_p || gram_valid_s || gram_valid_a;
 
 endmodule

@@ -164,6 +164,9 @@ module bz_ctrl #(
   reg [CTRL_APB_DATA_W-1:0] ctrl_rd_data_q;
   reg ctrl_unmapped_q;
   reg ctrl_push_sel_q;
+  reg ctrl_irq_status_sel_q;
+  wire [CTRL_NCNT-1:0] ctrl_cnt_sel;
+  reg [CTRL_NCNT-1:0] ctrl_cnt_sel_q;
   wire ctrl_unused;
 
   // PSTRB, PPROT and the top write byte are ignored
@@ -276,7 +279,8 @@ module bz_ctrl #(
     end
 
     for (i = 0; i < CTRL_NCNT; i = i + 1) begin : g_counters
-      assign ctrl_cnt_clear[i] = ctrl_wr && ctrl_sel_cnt && (ctrl_cnt_idx == i);
+      assign ctrl_cnt_sel[i]   = ctrl_sel_cnt && (ctrl_cnt_idx == i);
+      assign ctrl_cnt_clear[i] = ctrl_wr && ctrl_cnt_sel_q[i];
 
       bz_ctrl_counter #(
           .CNT_W(BZ_CNT_W),
@@ -361,7 +365,7 @@ module bz_ctrl #(
   assign ctrl_irq_set[BZ_IRQ_CNT_SAT] = |ctrl_cnt_reached;
 
   // A set in the cycle of the W1C wins
-  assign ctrl_irq_clear = (ctrl_wr && ctrl_sel_irq_status) ? pwdata[BZ_IRQ_W-1:0] :
+  assign ctrl_irq_clear = (ctrl_wr && ctrl_irq_status_sel_q) ? pwdata[BZ_IRQ_W-1:0] :
                                                              {BZ_IRQ_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -462,15 +466,19 @@ module bz_ctrl #(
     endcase
   end
 
-  // Take the read data and the address check at the end of the setup phase, and
-  // of any access cycle that waits for the reset release, so that PRDATA and
-  // PSLVERR leave flops. These flops have no reset because they must also capture
-  // in the cycle that ends at the release.
+  // Take the read data, the address check and the selects of DESC_PUSH,
+  // IRQ_STATUS and the counters at the end of the setup phase, and of any
+  // access cycle that waits for the reset release, so that PRDATA, PSLVERR and
+  // those writes start from flops and not from the input delay of paddr. These
+  // flops have no reset because they must also capture in the cycle that ends
+  // at the release.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
-      ctrl_rd_data_q  <= ctrl_rd_data;
+      ctrl_rd_data_q <= ctrl_rd_data;
       ctrl_unmapped_q <= !ctrl_mapped;
       ctrl_push_sel_q <= ctrl_sel_push;
+      ctrl_irq_status_sel_q <= ctrl_sel_irq_status;
+      ctrl_cnt_sel_q <= ctrl_cnt_sel;
     end
   end
 

@@ -185,7 +185,7 @@ module bz_demap (
 
   wire [BZ_HDL_W-1:0] dm_hdl_s5 = dm_ctl_q[DM_S_B][CTL_PT_LSB+BZ_PT_HDL_LSB+:BZ_HDL_W];
   wire [1:0] dm_c_s5 = dm_ctl_q[DM_S_B][CTL_C_LSB+:2];
-  wire [1:0] dm_ncode_s18 = dm_ctl_q[DM_S_NCODE][CTL_PT_LSB+BZ_PT_NCODE_LSB+:2];
+  wire [1:0] dm_ncode_s17 = dm_ctl_q[DM_S_NCODE][CTL_PT_LSB+BZ_PT_NCODE_LSB+:2];
 
   wire [BZ_HDL_W-1:0] dm_hdl_s12 = dm_ctl_s12[CTL_PT_LSB+BZ_PT_HDL_LSB+:BZ_HDL_W];
   wire [1:0] dm_ncode_s12 = dm_ctl_s12[CTL_PT_LSB+BZ_PT_NCODE_LSB+:2];
@@ -296,7 +296,7 @@ module bz_demap (
             .dim_sb_s3(dm_sb_s3[gl][gd*BZ_MANT_W+:BZ_MANT_W]),
             .dim_b_s5(dm_b_s5[gl]),
             .dim_erase_s11(dm_ctl_s11[CTL_PT_LSB+BZ_PT_ERASE_BIT]),
-            .dim_ncode_s18(dm_ncode_s18),
+            .dim_ncode_s17(dm_ncode_s17),
             .dim_zero_s19(!dm_ctl_s19[CTL_ACT_LSB+gl]),
             .dim_llr_s12(dm_llr_s12[2*gl+gd]),
             .dim_nsat_s12(dm_nsat_s12[2*gl+gd]),

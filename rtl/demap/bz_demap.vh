@@ -53,7 +53,7 @@ localparam integer DM_S_B = 5;
 localparam integer DM_S_ERASE = 11;
 localparam integer DM_S_LLR = 12;
 localparam integer DM_S_ZERO = 19;
-localparam integer DM_S_NCODE = 18;
+localparam integer DM_S_NCODE = 17;
 
 // LLR beat {tlast, tuser, tid, tdata} and the FIFO of four-beat words
 localparam integer DM_BEAT_W = 1 + BZ_LLR_TUSER_W + BZ_LLR_TID_W + BZ_LLR_DATA_W;

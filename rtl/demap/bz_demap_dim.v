@@ -12,7 +12,7 @@ module bz_demap_dim (
     dim_sb_s3,
     dim_b_s5,
     dim_erase_s11,
-    dim_ncode_s18,
+    dim_ncode_s17,
     dim_zero_s19,
     dim_llr_s12,
     dim_nsat_s12,
@@ -29,6 +29,14 @@ module bz_demap_dim (
   localparam integer SB_RND_W = DM_SOFT_W - 2;
   localparam signed [DM_SHIFT_W-1:0] LAM_SHIFT_MAX = 10'sd63;
   localparam signed [DM_SHIFT_W-1:0] LAM_SHIFT_BASE = 10'sd11;
+  localparam integer FLOOR_W = DM_PROD_W + 1;
+  localparam signed [DM_SHIFT_W-1:0] LAM_IN_WIDTH = DM_PROD_W[DM_SHIFT_W-1:0];
+  localparam [DM_SHIFT_W-1:0] LAM_OUT_WIDTH = BZ_LAMBDA_W[DM_SHIFT_W-1:0];
+  localparam signed [DM_SHIFT_W-1:0] T_IN_WIDTH = BZ_MANT_W[DM_SHIFT_W-1:0];
+  localparam [DM_SHIFT_W-1:0] T_OUT_WIDTH = DM_T_W[DM_SHIFT_W-1:0];
+  localparam integer XT_SUM_W = DM_PROD_W + 2;
+  localparam signed [DM_SHIFT_W-1:0] IG_IN_WIDTH = DM_PROD_W[DM_SHIFT_W-1:0];
+  localparam [DM_SHIFT_W-1:0] IG_OUT_WIDTH = BZ_LAMBDA_W[DM_SHIFT_W-1:0];
 
   input wire clk;
   input wire dim_en;
@@ -38,7 +46,7 @@ module bz_demap_dim (
   input wire [BZ_MANT_W-1:0] dim_sb_s3;
   input wire [BZ_F_W-1:0] dim_b_s5;
   input wire dim_erase_s11;
-  input wire [1:0] dim_ncode_s18;
+  input wire [1:0] dim_ncode_s17;
   input wire dim_zero_s19;
   output wire [DM_MB_MAX*BZ_LLR_W-1:0] dim_llr_s12;
   output wire [DM_NSAT_W-1:0] dim_nsat_s12;
@@ -49,19 +57,35 @@ module bz_demap_dim (
   integer k;
 
   // Bias removal
+  // IG is the same for both dimensions of a lane, so the keep holds one
+  // mantissa register per multiplier instead of a merged, shared one.
   reg signed [BZ_MANT_W-1:0] dm_y_s1;
-  reg [BZ_FM_W-1:0] dm_igm_s1;
+  (* keep *) reg [BZ_FM_W-1:0] dm_igm_s1;
   reg signed [BZ_FE_W-1:0] dm_ige_s1;
   reg signed [DM_PROD_W-1:0] dm_p_s2;
-  reg signed [BZ_FE_W-1:0] dm_ige_s2;
-  wire signed [DM_SHIFT_W-1:0] dm_ig_shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_ige_s2[BZ_FE_W-1]}}, dm_ige_s2};
-  wire signed [BZ_LAMBDA_W-1:0] dm_r;
-  reg signed [BZ_LAMBDA_W-1:0] dm_r_s3;
-  wire signed [BZ_LAMBDA_W:0] dm_xt_sum;
+  wire signed [DM_SHIFT_W-1:0] dm_ig_shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_ige_s1[BZ_FE_W-1]}}, dm_ige_s1};
+  wire signed [DM_SHIFT_W-1:0] dm_ig_right_amt = (dm_ig_shift > IG_IN_WIDTH) ? IG_IN_WIDTH : dm_ig_shift;
+  wire [DM_SHIFT_W-1:0] dm_ig_left_amt = -dm_ig_shift;
+  reg dm_ig_right_s2;
+  reg [DM_SHIFT_W-1:0] dm_ig_right_amt_s2;
+  reg [DM_SHIFT_W-1:0] dm_ig_left_amt_s2;
+  reg dm_ig_left_big_s2;
+  wire signed [DM_PROD_W-1:0] dm_ig_floor;
+  wire signed [DM_PROD_W+BZ_LAMBDA_W-1:0] dm_ig_left;
+  wire dm_ig_left_fits;
+  wire [BZ_LAMBDA_W-1:0] dm_ig_left_sat;
+  reg signed [FLOOR_W-1:0] dm_floor_s3;
+  // The sum's LSB is the rounding remainder
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [XT_SUM_W-1:0] dm_xt_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [XT_SUM_W-2:0] dm_xt_half;
   reg signed [BZ_MANT_W-1:0] dm_xt_s4;
 
   // Grid scaling
   reg [BZ_FM_W-1:0] dm_sqes;
+  (* keep *) reg [BZ_FM_W-1:0] dm_sqes_s4;
+  wire signed [BZ_FE_W-1:0] dm_be_s5 = dim_b_s5[BZ_F_W-1:BZ_FM_W];
   reg signed [DM_PROD_W-1:0] dm_pyg_s5;
   // Rounding sums. The dropped low bits are the remainder, and soft means,
   // sbar and dft_in stay within their stored widths, so top bits copy the sign.
@@ -76,18 +100,21 @@ module bz_demap_dim (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DM_PROD_W-17:0] dm_yg_rnd;
   reg signed [BZ_MANT_W-1:0] dm_yg_s6;
-  reg [BZ_FM_W-1:0] dm_bm_s6;
+  (* keep *) reg [BZ_FM_W-1:0] dm_bm_s6;
+  reg [BZ_FM_W-1:0] dm_bt_s6;
   reg signed [BZ_FE_W-1:0] dm_be_s6;
 
   // Max-log LLRs
   reg signed [DM_PROD_W-1:0] dm_pl_s7;
-  reg signed [BZ_FE_W-1:0] dm_be_s7;
   wire signed [DM_T_W-1:0] dm_t_ofs[1:DM_MB_MAX-1];
-  reg signed [DM_T_W-1:0] dm_t1_s7;
-  reg signed [DM_T_W-1:0] dm_t2_s7;
-  reg signed [DM_T_W-1:0] dm_t3_s7;
-  wire signed [DM_SHIFT_W-1:0] dm_lam_shift_raw = LAM_SHIFT_BASE - {{(DM_SHIFT_W - BZ_FE_W) {dm_be_s7[BZ_FE_W-1]}}, dm_be_s7};
+  wire signed [DM_SHIFT_W-1:0] dm_lam_shift_raw = LAM_SHIFT_BASE - {{(DM_SHIFT_W - BZ_FE_W) {dm_be_s6[BZ_FE_W-1]}}, dm_be_s6};
   wire signed [DM_SHIFT_W-1:0] dm_lam_shift = (dm_lam_shift_raw > LAM_SHIFT_MAX) ? LAM_SHIFT_MAX : dm_lam_shift_raw;
+  wire signed [DM_SHIFT_W-1:0] dm_lam_right_amt = (dm_lam_shift > LAM_IN_WIDTH) ? LAM_IN_WIDTH : dm_lam_shift;
+  wire [DM_SHIFT_W-1:0] dm_lam_left_amt = -dm_lam_shift;
+  reg dm_lam_right_s7;
+  reg [DM_SHIFT_W-1:0] dm_lam_floor_amt_s7;
+  reg [DM_SHIFT_W-1:0] dm_lam_left_amt_s7;
+  reg dm_lam_left_big_s7;
   wire signed [BZ_LAMBDA_W-1:0] dm_lam0;
   reg signed [BZ_LAMBDA_W-1:0] dm_lam0_s8;
   reg signed [DM_T_W-1:0] dm_t1_s8;
@@ -151,12 +178,16 @@ module bz_demap_dim (
   reg signed [DM_VMEAN_W-1:0] dm_v_s17;
   reg signed [DM_XH_W-1:0] dm_xh_s17;
   wire signed [DM_VMEAN_W-1:0] dm_pm3_rnd;
-  reg signed [DM_VMEAN_W-1:0] dm_xm_s18;
+  (* keep *) reg signed [DM_VMEAN_W-1:0] dm_xm_sb_s18;
+  (* keep *) reg signed [DM_VMEAN_W-1:0] dm_xm_df_s18;
+  (* keep *) reg signed [DM_VMEAN_W-1:0] dm_xm_h_s18;
   reg signed [DM_XH_W-1:0] dm_xh_s18;
 
   // Write-back and DFT input
   reg [BZ_FM_W-1:0] dm_isq;
   reg [BZ_FM_W-1:0] dm_isq_n;
+  (* keep *) reg [BZ_FM_W-1:0] dm_isq_s18;
+  (* keep *) reg [BZ_FM_W-1:0] dm_isq_n_s18;
   reg signed [WIDE_W-1:0] dm_psb_s19;
   reg signed [WIDE_W-1:0] dm_pdf_s19;
   reg signed [DM_XMH_W-1:0] dm_xmh_s19;
@@ -175,48 +206,51 @@ module bz_demap_dim (
     end
   end
 
-  // Stages 1 to 4: xt = sat(sb + rnd(y * IG.m, -IG.e), 18)
-  bz_demap_rndsat #(
-      .IW(DM_PROD_W),
-      .OW(BZ_LAMBDA_W),
-      .SW(DM_SHIFT_W)
-  ) u_ig_rnd (
-      .rs_in(dm_p_s2),
-      .rs_shift(dm_ig_shift),
-      .rs_out(dm_r)
-  );
+  // Stages 1 to 4: xt = sat(sb + rnd(y * IG.m, -IG.e), 18). The shift is
+  // decoded beside the product and applied in stage 3. Stage 4 adds the
+  // rounding half and sb in one sum, (2 sb + floor + 1) / 2, and skips the
+  // 20-bit clamp of rnd() because any value it clips saturates xt as well.
+  assign dm_ig_floor = dm_p_s2 >>> (dm_ig_right_amt_s2 - 1'b1);
+  assign dm_ig_left = {{BZ_LAMBDA_W{dm_p_s2[DM_PROD_W-1]}}, dm_p_s2} <<< dm_ig_left_amt_s2;
+  assign dm_ig_left_fits = (&dm_ig_left[DM_PROD_W+BZ_LAMBDA_W-1:BZ_LAMBDA_W-1]) ||
+      (~|dm_ig_left[DM_PROD_W+BZ_LAMBDA_W-1:BZ_LAMBDA_W-1]);
+  assign dm_ig_left_sat = (~|dm_p_s2) ? {BZ_LAMBDA_W{1'b0}} :
+      (dm_ig_left_big_s2 || !dm_ig_left_fits) ?
+      {dm_p_s2[DM_PROD_W-1], {(BZ_LAMBDA_W - 1) {~dm_p_s2[DM_PROD_W-1]}}} :
+      dm_ig_left[BZ_LAMBDA_W-1:0];
 
-  assign dm_xt_sum = {{(BZ_LAMBDA_W + 1 - BZ_MANT_W) {dim_sb_s3[BZ_MANT_W-1]}}, dim_sb_s3} +
-      {dm_r_s3[BZ_LAMBDA_W-1], dm_r_s3};
+  assign dm_xt_sum = {{(XT_SUM_W - BZ_MANT_W - 1) {dim_sb_s3[BZ_MANT_W-1]}}, dim_sb_s3, 1'b0} +
+      {dm_floor_s3[FLOOR_W-1], dm_floor_s3} + 1'b1;
+  assign dm_xt_half = dm_xt_sum[XT_SUM_W-1:1];
 
   always @(posedge clk) begin
     if (dim_en) begin
-      dm_y_s1   <= dim_y_s0;
+      dm_y_s1 <= dim_y_s0;
       dm_igm_s1 <= dim_ig_s0[BZ_FM_W-1:0];
       dm_ige_s1 <= dim_ig_s0[BZ_F_W-1:BZ_FM_W];
 
-      dm_p_s2   <= dm_y_s1 * $signed({1'b0, dm_igm_s1});
-      dm_ige_s2 <= dm_ige_s1;
+      dm_p_s2 <= dm_y_s1 * $signed({1'b0, dm_igm_s1});
+      dm_ig_right_s2 <= (dm_ig_shift > 0);
+      dm_ig_right_amt_s2 <= dm_ig_right_amt;
+      dm_ig_left_amt_s2 <= dm_ig_left_amt;
+      dm_ig_left_big_s2 <= (dm_ig_left_amt >= IG_OUT_WIDTH);
 
-      dm_r_s3   <= dm_r;
-
-      if (dm_xt_sum > $signed(
-              {{(BZ_LAMBDA_W - BZ_MANT_W + 2) {1'b0}}, {(BZ_MANT_W - 1) {1'b1}}}
-          )) begin
-        dm_xt_s4 <= {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
-      end else if (dm_xt_sum < $signed(
-              {{(BZ_LAMBDA_W - BZ_MANT_W + 2) {1'b1}}, {(BZ_MANT_W - 1) {1'b0}}}
-          )) begin
-        dm_xt_s4 <= {1'b1, {(BZ_MANT_W - 1) {1'b0}}};
+      if (dm_ig_right_s2) begin
+        dm_floor_s3 <= {dm_ig_floor[DM_PROD_W-1], dm_ig_floor};
       end else begin
-        dm_xt_s4 <= dm_xt_sum[BZ_MANT_W-1:0];
+        dm_floor_s3 <= {
+          {(FLOOR_W - BZ_LAMBDA_W - 1) {dm_ig_left_sat[BZ_LAMBDA_W-1]}}, dm_ig_left_sat, 1'b0
+        };
       end
+
+      dm_xt_s4   <= sat_xt(dm_xt_half);
+      dm_sqes_s4 <= dm_sqes;
     end
   end
 
-  // Stages 5 and 6: yg = sat(rnd(xt * SQES, 16), 18)
+  // Stages 5 and 6: yg = sat(rnd(xt * SQES, 16), 18), SQES selected in stage 4
   always @(*) begin
-    case (dm_mod_q[4])
+    case (dm_mod_q[3])
       BZ_MOD_QPSK: dm_sqes = DM_SQES_QPSK;
       BZ_MOD_16Q:  dm_sqes = DM_SQES_16Q;
       BZ_MOD_64Q:  dm_sqes = DM_SQES_64Q;
@@ -229,31 +263,62 @@ module bz_demap_dim (
 
   always @(posedge clk) begin
     if (dim_en) begin
-      dm_pyg_s5 <= dm_xt_s4 * $signed({1'b0, dm_sqes});
+      dm_pyg_s5 <= dm_xt_s4 * $signed({1'b0, dm_sqes_s4});
 
       dm_yg_s6  <= sat18(dm_yg_rnd);
       dm_bm_s6  <= dim_b_s5[BZ_FM_W-1:0];
+      dm_bt_s6  <= dim_b_s5[BZ_FM_W-1:0];
       dm_be_s6  <= dim_b_s5[BZ_F_W-1:BZ_FM_W];
     end
   end
 
-  // Stages 7 to 12: lambda chain, T[k] = rnd(B.m, -B.e - (mb - k))
+  // Stages 7 to 12: lambda chain, T[k] = rnd(B.m, -B.e - (mb - k)). T[k] is
+  // first read in stage 8 + k, so its rounding is split like the IG one: the
+  // shift is decoded in stage 6, applied in stage 7 and rounded in stage 8.
   genvar gk;
   generate
     for (gk = 1; gk < DM_MB_MAX; gk = gk + 1) begin : g_tofs
-      wire signed [DM_SHIFT_W-1:0] t_shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_be_s6[BZ_FE_W-1]}}, dm_be_s6} -
+      wire signed [DM_SHIFT_W-1:0] shift = -{{(DM_SHIFT_W - BZ_FE_W) {dm_be_s5[BZ_FE_W-1]}}, dm_be_s5} -
           $signed(
-          {{(DM_SHIFT_W - 2) {1'b0}}, dm_mod_q[6]}
+          {{(DM_SHIFT_W - 2) {1'b0}}, dm_mod_q[5]}
       ) - 10'sd1 + gk;
-      bz_demap_rndsat #(
-          .IW(BZ_MANT_W),
-          .OW(DM_T_W),
-          .SW(DM_SHIFT_W)
-      ) u_t_rnd (
-          .rs_in({1'b0, dm_bm_s6}),
-          .rs_shift(t_shift),
-          .rs_out(dm_t_ofs[gk])
-      );
+      wire signed [DM_SHIFT_W-1:0] right_amt = (shift > T_IN_WIDTH) ? T_IN_WIDTH : shift;
+      wire [DM_SHIFT_W-1:0] left_amt = -shift;
+      reg right_s6;
+      reg [DM_SHIFT_W-1:0] right_amt_s6;
+      reg [DM_SHIFT_W-1:0] left_amt_s6;
+      reg left_big_s6;
+
+      wire signed [BZ_MANT_W-1:0] t_in = {1'b0, dm_bt_s6};
+      wire signed [BZ_MANT_W-1:0] floor = t_in >>> (right_amt_s6 - 1'b1);
+      wire signed [BZ_MANT_W+DM_T_W-1:0] left = {{DM_T_W{1'b0}}, t_in} <<< left_amt_s6;
+      wire left_fits = (&left[BZ_MANT_W+DM_T_W-1:DM_T_W-1]) || (~|left[BZ_MANT_W+DM_T_W-1:DM_T_W-1]);
+      wire [DM_T_W-1:0] left_sat = (~|dm_bt_s6) ? {DM_T_W{1'b0}} :
+          (left_big_s6 || !left_fits) ? {1'b0, {(DM_T_W - 1) {1'b1}}} : left[DM_T_W-1:0];
+      reg right_s7;
+      reg signed [DM_T_W-1:0] value_s7;
+      // The sum's LSB is the rounding remainder
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [DM_T_W:0] round_sum = {value_s7[DM_T_W-1], value_s7} + 1'b1;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (dim_en) begin
+          right_s6 <= (shift > 0);
+          right_amt_s6 <= right_amt;
+          left_amt_s6 <= left_amt;
+          left_big_s6 <= (left_amt >= T_OUT_WIDTH);
+
+          right_s7 <= right_s6;
+          if (right_s6) begin
+            value_s7 <= {{(DM_T_W - BZ_MANT_W) {floor[BZ_MANT_W-1]}}, floor};
+          end else begin
+            value_s7 <= left_sat;
+          end
+        end
+      end
+
+      assign dm_t_ofs[gk] = right_s7 ? round_sum[DM_T_W:1] : value_s7;
     end
   endgenerate
 
@@ -263,7 +328,10 @@ module bz_demap_dim (
       .SW(DM_SHIFT_W)
   ) u_lam_rnd (
       .rs_in(dm_pl_s7),
-      .rs_shift(dm_lam_shift),
+      .rs_right(dm_lam_right_s7),
+      .rs_floor_amt(dm_lam_floor_amt_s7),
+      .rs_left_amt(dm_lam_left_amt_s7),
+      .rs_left_big(dm_lam_left_big_s7),
       .rs_out(dm_lam0)
   );
 
@@ -273,15 +341,15 @@ module bz_demap_dim (
   always @(posedge clk) begin
     if (dim_en) begin
       dm_pl_s7 <= dm_yg_s6 * $signed({1'b0, dm_bm_s6});
-      dm_be_s7 <= dm_be_s6;
-      dm_t1_s7 <= dm_t_ofs[1];
-      dm_t2_s7 <= dm_t_ofs[2];
-      dm_t3_s7 <= dm_t_ofs[3];
+      dm_lam_right_s7 <= (dm_lam_shift > 0);
+      dm_lam_floor_amt_s7 <= dm_lam_right_amt - 1'b1;
+      dm_lam_left_amt_s7 <= dm_lam_left_amt;
+      dm_lam_left_big_s7 <= (dm_lam_left_amt >= LAM_OUT_WIDTH);
 
       dm_lam0_s8 <= dm_lam0;
-      dm_t1_s8 <= dm_t1_s7;
-      dm_t2_s8 <= dm_t2_s7;
-      dm_t3_s8 <= dm_t3_s7;
+      dm_t1_s8 <= dm_t_ofs[1];
+      dm_t2_s8 <= dm_t_ofs[2];
+      dm_t3_s8 <= dm_t_ofs[3];
 
       dm_lam1_s9 <= lamstep(dm_t1_s8, dm_lam0_s8);
       dm_llr0_s9 <= sat8(dm_lam0_s8);
@@ -425,17 +493,24 @@ module bz_demap_dim (
       dm_xh_s17  <= dm_xh_s16;
 
       if (dm_mod_q[17] == BZ_MOD_QPSK) begin
-        dm_xm_s18 <= dm_v_s17;
+        dm_xm_sb_s18 <= dm_v_s17;
+        dm_xm_df_s18 <= dm_v_s17;
+        dm_xm_h_s18  <= dm_v_s17;
       end else begin
-        dm_xm_s18 <= dm_pm3_rnd;
+        dm_xm_sb_s18 <= dm_pm3_rnd;
+        dm_xm_df_s18 <= dm_pm3_rnd;
+        dm_xm_h_s18  <= dm_pm3_rnd;
       end
       dm_xh_s18 <= dm_xh_s17;
+      dm_isq_s18 <= dm_isq;
+      dm_isq_n_s18 <= dm_isq_n;
     end
   end
 
-  // Stages 19 and 20: sbar, dft_in and xm * xh
+  // Stages 19 and 20: sbar, dft_in and xm * xh. The ISQES factors are
+  // selected a stage ahead, so the multipliers start from registers.
   always @(*) begin
-    case (dm_mod_q[18])
+    case (dm_mod_q[17])
       BZ_MOD_QPSK: begin
         dm_isq   = DM_ISQES_QPSK;
         dm_isq_n = DM_ISQES128_QPSK;
@@ -453,7 +528,7 @@ module bz_demap_dim (
         dm_isq_n = DM_ISQES128_256Q;
       end
     endcase
-    if (dim_ncode_s18 != BZ_N128) begin
+    if (dim_ncode_s17 != BZ_N128) begin
       dm_isq_n = dm_isq;
     end
   end
@@ -463,9 +538,9 @@ module bz_demap_dim (
 
   always @(posedge clk) begin
     if (dim_en) begin
-      dm_psb_s19  <= dm_xm_s18 * $signed({1'b0, dm_isq});
-      dm_pdf_s19  <= dm_xm_s18 * $signed({1'b0, dm_isq_n});
-      dm_xmh_s19  <= dm_xm_s18 * dm_xh_s18;
+      dm_psb_s19  <= dm_xm_sb_s18 * $signed({1'b0, dm_isq_s18});
+      dm_pdf_s19  <= dm_xm_df_s18 * $signed({1'b0, dm_isq_n_s18});
+      dm_xmh_s19  <= dm_xm_h_s18 * dm_xh_s18;
 
       dm_sbar_s20 <= dim_zero_s19 ? {BZ_MANT_W{1'b0}} : dm_sbar_sum[BZ_MANT_W+14:15];
       dm_dft_s20  <= dim_zero_s19 ? {BZ_MANT_W{1'b0}} : dm_dft_sum[BZ_MANT_W+14:15];
@@ -479,6 +554,17 @@ module bz_demap_dim (
   assign dim_dft_s20  = dm_dft_s20;
 
   // Helpers
+  function [BZ_MANT_W-1:0] sat_xt;
+    input signed [XT_SUM_W-2:0] value;
+    begin
+      if ((&value[XT_SUM_W-2:BZ_MANT_W-1]) || (~|value[XT_SUM_W-2:BZ_MANT_W-1])) begin
+        sat_xt = value[BZ_MANT_W-1:0];
+      end else begin
+        sat_xt = value[XT_SUM_W-2] ? {1'b1, {(BZ_MANT_W - 1) {1'b0}}} : {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
+      end
+    end
+  endfunction
+
   function [BZ_MANT_W-1:0] sat18;
     input signed [DM_PROD_W-17:0] value;
     begin

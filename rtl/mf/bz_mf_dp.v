@@ -151,10 +151,9 @@ module bz_mf_dp (
 
   assign dp_out_end = dp_end_q[NSTAGE];
 
-  // Antenna samples and H^H words
+  // Antenna samples
   reg [BZ_AXIS_W-1:0] dp_y_s2;
   reg [BZ_AXIS_W-1:0] dp_y_s3;
-  reg [BZ_NUSR*BZ_H_WORD_W-1:0] dp_h_s3;
 
   always @(posedge clk) begin
     if (dp_in_valid) begin
@@ -162,7 +161,6 @@ module bz_mf_dp (
     end
     if (dp_valid_q[2]) begin
       dp_y_s3 <= dp_y_s2;
-      dp_h_s3 <= chan_h_rd_data;
     end
   end
 
@@ -175,6 +173,7 @@ module bz_mf_dp (
       reg signed [MF_PART_W-1:0] part_im_s5[0:3];
       reg signed [MF_SUM_W-1:0] sum_re_s6;
       reg signed [MF_SUM_W-1:0] sum_im_s6;
+      (* keep *) reg first_s6;
       reg signed [BZ_ZACC_W-1:0] acc_re_s7;
       reg signed [BZ_ZACC_W-1:0] acc_im_s7;
       wire signed [BZ_ZACC_W-1:0] sum_re_ext = {
@@ -190,21 +189,33 @@ module bz_mf_dp (
       integer pi;
 
       for (ga = 0; ga < BZ_NGRP; ga = ga + 1) begin : g_ant
-        wire signed [ BZ_CHN_W-1:0] h_re = dp_h_s3[gu*BZ_H_WORD_W+ga*2*BZ_CHN_W+:BZ_CHN_W];
-        wire signed [ BZ_CHN_W-1:0] h_im = dp_h_s3[gu*BZ_H_WORD_W+ga*2*BZ_CHN_W+BZ_CHN_W+:BZ_CHN_W];
-        wire signed [ BZ_ANT_W-1:0] y_re = dp_y_s3[ga*BZ_LANE_W+:BZ_ANT_W];
-        wire signed [ BZ_ANT_W-1:0] y_im = dp_y_s3[ga*BZ_LANE_W+BZ_ANT_W+:BZ_ANT_W];
-        reg signed  [MF_PROD_W-1:0] rr_s4;
-        reg signed  [MF_PROD_W-1:0] ii_s4;
-        reg signed  [MF_PROD_W-1:0] ri_s4;
-        reg signed  [MF_PROD_W-1:0] ir_s4;
+        wire signed [BZ_CHN_W-1:0] h_re = chan_h_rd_data[gu*BZ_H_WORD_W+ga*2*BZ_CHN_W+:BZ_CHN_W];
+        wire signed [ BZ_CHN_W-1:0] h_im = chan_h_rd_data[gu*BZ_H_WORD_W+ga*2*BZ_CHN_W+BZ_CHN_W+:BZ_CHN_W];
+        wire signed [BZ_ANT_W-1:0] y_re = dp_y_s3[ga*BZ_LANE_W+:BZ_ANT_W];
+        wire signed [BZ_ANT_W-1:0] y_im = dp_y_s3[ga*BZ_LANE_W+BZ_ANT_W+:BZ_ANT_W];
+        // The H^H read register is held once per product, and the keep stops
+        // synthesis from merging the copies back into one wide fan-out.
+        (* keep *) reg signed [BZ_CHN_W-1:0] h_rr_s3;
+        (* keep *) reg signed [BZ_CHN_W-1:0] h_ri_s3;
+        (* keep *) reg signed [BZ_CHN_W-1:0] h_ii_s3;
+        (* keep *) reg signed [BZ_CHN_W-1:0] h_ir_s3;
+        reg signed [MF_PROD_W-1:0] rr_s4;
+        reg signed [MF_PROD_W-1:0] ii_s4;
+        reg signed [MF_PROD_W-1:0] ri_s4;
+        reg signed [MF_PROD_W-1:0] ir_s4;
 
         always @(posedge clk) begin
+          if (dp_valid_q[2]) begin
+            h_rr_s3 <= h_re;
+            h_ri_s3 <= h_re;
+            h_ii_s3 <= h_im;
+            h_ir_s3 <= h_im;
+          end
           if (dp_valid_q[3]) begin
-            rr_s4 <= h_re * y_re;
-            ii_s4 <= h_im * y_im;
-            ri_s4 <= h_re * y_im;
-            ir_s4 <= h_im * y_re;
+            rr_s4 <= h_rr_s3 * y_re;
+            ii_s4 <= h_ii_s3 * y_im;
+            ri_s4 <= h_ri_s3 * y_im;
+            ir_s4 <= h_ir_s3 * y_re;
           end
         end
 
@@ -239,6 +250,7 @@ module bz_mf_dp (
           end
         end
         if (dp_valid_q[5]) begin
+          first_s6 <= (dp_group_q[5] == 3'd0);
           sum_re_s6 <= dp_sext(
               part_re_s5[0]
           ) + dp_sext(
@@ -259,8 +271,8 @@ module bz_mf_dp (
           );
         end
         if (dp_valid_q[6]) begin
-          acc_re_s7 <= (dp_group_q[6] == 3'd0) ? sum_re_ext : acc_re_s7 + sum_re_ext;
-          acc_im_s7 <= (dp_group_q[6] == 3'd0) ? sum_im_ext : acc_im_s7 + sum_im_ext;
+          acc_re_s7 <= first_s6 ? sum_re_ext : acc_re_s7 + sum_re_ext;
+          acc_im_s7 <= first_s6 ? sum_im_ext : acc_im_s7 + sum_im_ext;
         end
         if (dp_sub_done_s7) begin
           half_re_s8 <= $signed({{2{acc_re_s7[BZ_ZACC_W-1]}}, acc_re_s7}) >>> dp_exp_q[7];

@@ -37,7 +37,7 @@ module bz_seq_scal (
   localparam integer PROD_W = 2 * BZ_FM_W;
   localparam integer RND_W = BZ_TSUM_W - 5;
   localparam integer LU_SH_W = PROD_W + 8;
-  localparam integer SIDE_W = 2 + BZ_HDL_W + 3 + 1 + 2 + 2 + BZ_RHO_W + BZ_FM_W + EXP_W;
+  localparam integer SIDE_W = 2 + BZ_HDL_W + 3 + 1 + 2 + 2 + BZ_FM_W + EXP_W;
   localparam integer GM_KNEE_I = (1 << BZ_GAMMA_FRAC) - BZ_GAMMA_MIN;
   localparam [RND_W-1:0] GM_KNEE = GM_KNEE_I[RND_W-1:0];
   localparam signed [EXP_W-1:0] B_EMAX = BZ_B_EXP_MAX[EXP_W-1:0];
@@ -200,14 +200,13 @@ module bz_seq_scal (
   wire sc_last_r0;
   wire [1:0] sc_ncode_r0;
   wire [1:0] sc_mod_r0;
-  wire [BZ_RHO_W-1:0] sc_noise_r0;
-  wire [BZ_FM_W-1:0] sc_gmn_m_r0;
+  wire [BZ_FM_W-1:0] sc_mul_a_r0;
   wire signed [EXP_W-1:0] sc_gmn_e_r0;
   wire sc_valid_r0;
   wire [BZ_FM_W-1:0] sc_rm_r0;
   wire [BZ_FE_W-1:0] sc_re_r0;
   wire signed [EXP_W-1:0] sc_re_ext;
-  reg [BZ_FM_W-1:0] sc_mul_a;
+  reg [BZ_FM_W-1:0] sc_mul_a_s6;
 
   // Steps behind the reciprocal
   reg sc_valid_r1;
@@ -579,8 +578,18 @@ module bz_seq_scal (
       .rcp_out_e    (sc_re_r0)
   );
 
+  // Second factor: noise_var for Lu, sqrt 2 for IG at N = 128, Gm for B. It is
+  // chosen before the sideband, so the product starts from a register.
+  always @(*) begin
+    case (sc_kind_s6)
+      SEQ_OP_LU: sc_mul_a_s6 = {1'b0, sc_noise_s6};
+      SEQ_OP_IG: sc_mul_a_s6 = SEQ_SQRT2_M;
+      default:   sc_mul_a_s6 = sc_gmn_m_s6;
+    endcase
+  end
+
   assign sc_side_in = {
-    sc_kind_s6, sc_idx_s6, sc_last_s6, sc_ncode_s6, sc_mod_s6, sc_noise_s6, sc_gmn_m_s6, sc_gmn_e_s6
+    sc_kind_s6, sc_idx_s6, sc_last_s6, sc_ncode_s6, sc_mod_s6, sc_mul_a_s6, sc_gmn_e_s6
   };
 
   always @(posedge clk) begin
@@ -588,18 +597,9 @@ module bz_seq_scal (
   end
 
   assign sc_side_out = sc_side_q[(BZ_RECIP_LAT-1)*SIDE_W+:SIDE_W];
-  assign {sc_kind_r0, sc_idx_r0, sc_last_r0, sc_ncode_r0, sc_mod_r0, sc_noise_r0, sc_gmn_m_r0,
-          sc_gmn_e_r0} = sc_side_out;
+  assign {sc_kind_r0, sc_idx_r0, sc_last_r0, sc_ncode_r0, sc_mod_r0, sc_mul_a_r0, sc_gmn_e_r0} =
+      sc_side_out;
   assign sc_re_ext = {{(EXP_W - BZ_FE_W) {sc_re_r0[BZ_FE_W-1]}}, sc_re_r0};
-
-  // Second factor: noise_var for Lu, sqrt 2 for IG at N = 128, Gm for B
-  always @(*) begin
-    case (sc_kind_r0)
-      SEQ_OP_LU: sc_mul_a = {1'b0, sc_noise_r0};
-      SEQ_OP_IG: sc_mul_a = SEQ_SQRT2_M;
-      default:   sc_mul_a = sc_gmn_m_r0;
-    endcase
-  end
 
   always @(posedge clk) begin
     sc_kind_r1  <= sc_kind_r0;
@@ -607,7 +607,7 @@ module bz_seq_scal (
     sc_last_r1  <= sc_last_r0;
     sc_ncode_r1 <= sc_ncode_r0;
     sc_mod_r1   <= sc_mod_r0;
-    sc_p_r1     <= sc_mul_a * sc_rm_r0;
+    sc_p_r1     <= sc_mul_a_r0 * sc_rm_r0;
     sc_rm_r1    <= sc_rm_r0;
     sc_re_r1    <= sc_re_ext;
     sc_lush_r1  <= 10'sd7 - sc_re_ext;

@@ -1,7 +1,8 @@
 // Scale and twiddle after a butterfly pair, two lanes.
 // Every active post stage halves with rounding. A twiddle stage then looks up
 // W_L^(n3 (n1 + 2 n2)) from the sample position in a 256-point table and
-// multiplies, conjugated for the inverse transform.
+// multiplies, conjugated for the inverse transform. The table word and the
+// scaled sample are copied into one operand register per product first.
 module bz_xf_post (
     clk,
     rst_n,
@@ -56,7 +57,10 @@ module bz_xf_post (
   reg xf_post_valid_t3;
   reg xf_post_first_t3;
   reg [BZ_PT_W-1:0] xf_post_pt_t3;
-  wire [4*MW-1:0] xf_post_y_t3;
+  reg xf_post_valid_t4;
+  reg xf_post_first_t4;
+  reg [BZ_PT_W-1:0] xf_post_pt_t4;
+  wire [4*MW-1:0] xf_post_y_t4;
 
   // Twiddle exponent from the per-channel position m = pos / 4. We form the
   // table address of the next expected position a cycle ahead, because the
@@ -138,6 +142,9 @@ module bz_xf_post (
       xf_post_valid_t3 <= 1'b0;
       xf_post_first_t3 <= 1'b0;
       xf_post_pt_t3 <= {BZ_PT_W{1'b0}};
+      xf_post_valid_t4 <= 1'b0;
+      xf_post_first_t4 <= 1'b0;
+      xf_post_pt_t4 <= {BZ_PT_W{1'b0}};
     end else if (xf_post_enable) begin
       if (xf_post_in_live) begin
         xf_post_pos_q <= xf_post_pos_next;
@@ -152,6 +159,9 @@ module bz_xf_post (
       xf_post_valid_t3 <= xf_post_valid_t2;
       xf_post_first_t3 <= xf_post_first_t2;
       xf_post_pt_t3 <= xf_post_pt_t2;
+      xf_post_valid_t4 <= xf_post_valid_t3;
+      xf_post_first_t4 <= xf_post_first_t3;
+      xf_post_pt_t4 <= xf_post_pt_t3;
     end
   end
 
@@ -161,7 +171,7 @@ module bz_xf_post (
     end
   end
 
-  // Products, each 18 x 18 in its own stage
+  // Operand copies, then products, each 18 x 18 in its own stage
   genvar lane;
   generate
     if (HAS_TW != 0) begin : g_mul
@@ -170,19 +180,30 @@ module bz_xf_post (
         wire signed [MW-1:0] x_im = xf_post_x_t1[2*MW*lane+MW+:MW];
         wire signed [MW-1:0] w_re = xf_post_w_t1[0+:MW];
         wire signed [MW-1:0] w_im = xf_post_w_t1[MW+:MW];
-        reg signed [XF_PROD_W-1:0] p_rr_t2;
-        reg signed [XF_PROD_W-1:0] p_ii_t2;
-        reg signed [XF_PROD_W-1:0] p_ri_t2;
-        reg signed [XF_PROD_W-1:0] p_ir_t2;
-        reg [MW-1:0] y_re_t3;
-        reg [MW-1:0] y_im_t3;
+
+        // One copy per product to keep the table word off a shared fan-out.
+        // The keep stops synthesis from merging the equal copies again.
+        (* keep *) reg signed [MW-1:0] x_rr_t2;
+        (* keep *) reg signed [MW-1:0] w_rr_t2;
+        (* keep *) reg signed [MW-1:0] x_ii_t2;
+        (* keep *) reg signed [MW-1:0] w_ii_t2;
+        (* keep *) reg signed [MW-1:0] x_ri_t2;
+        (* keep *) reg signed [MW-1:0] w_ri_t2;
+        (* keep *) reg signed [MW-1:0] x_ir_t2;
+        (* keep *) reg signed [MW-1:0] w_ir_t2;
+        reg signed [XF_PROD_W-1:0] p_rr_t3;
+        reg signed [XF_PROD_W-1:0] p_ii_t3;
+        reg signed [XF_PROD_W-1:0] p_ri_t3;
+        reg signed [XF_PROD_W-1:0] p_ir_t3;
+        reg [MW-1:0] y_re_t4;
+        reg [MW-1:0] y_im_t4;
         wire signed [SUM_W-1:0] rnd_half = {
           {(SUM_W - BZ_TW_FRAC) {1'b0}}, 1'b1, {(BZ_TW_FRAC - 1) {1'b0}}
         };
-        wire signed [SUM_W-1:0] rr = {{(SUM_W - XF_PROD_W) {p_rr_t2[XF_PROD_W-1]}}, p_rr_t2};
-        wire signed [SUM_W-1:0] ii = {{(SUM_W - XF_PROD_W) {p_ii_t2[XF_PROD_W-1]}}, p_ii_t2};
-        wire signed [SUM_W-1:0] ri = {{(SUM_W - XF_PROD_W) {p_ri_t2[XF_PROD_W-1]}}, p_ri_t2};
-        wire signed [SUM_W-1:0] ir = {{(SUM_W - XF_PROD_W) {p_ir_t2[XF_PROD_W-1]}}, p_ir_t2};
+        wire signed [SUM_W-1:0] rr = {{(SUM_W - XF_PROD_W) {p_rr_t3[XF_PROD_W-1]}}, p_rr_t3};
+        wire signed [SUM_W-1:0] ii = {{(SUM_W - XF_PROD_W) {p_ii_t3[XF_PROD_W-1]}}, p_ii_t3};
+        wire signed [SUM_W-1:0] ri = {{(SUM_W - XF_PROD_W) {p_ri_t3[XF_PROD_W-1]}}, p_ri_t3};
+        wire signed [SUM_W-1:0] ir = {{(SUM_W - XF_PROD_W) {p_ir_t3[XF_PROD_W-1]}}, p_ir_t3};
         // Low bits are rounded away
         // verilator lint_off UNUSEDSIGNAL
         wire signed [SUM_W-1:0] y_re;
@@ -193,10 +214,23 @@ module bz_xf_post (
 
         always @(posedge clk) begin
           if (xf_post_enable && xf_post_valid_t1 && xf_post_tw) begin
-            p_rr_t2 <= x_re * w_re;
-            p_ii_t2 <= x_im * w_im;
-            p_ri_t2 <= x_re * w_im;
-            p_ir_t2 <= x_im * w_re;
+            x_rr_t2 <= x_re;
+            w_rr_t2 <= w_re;
+            x_ii_t2 <= x_im;
+            w_ii_t2 <= w_im;
+            x_ri_t2 <= x_re;
+            w_ri_t2 <= w_im;
+            x_ir_t2 <= x_im;
+            w_ir_t2 <= w_re;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (xf_post_enable && xf_post_valid_t2) begin
+            p_rr_t3 <= x_rr_t2 * w_rr_t2;
+            p_ii_t3 <= x_ii_t2 * w_ii_t2;
+            p_ri_t3 <= x_ri_t2 * w_ri_t2;
+            p_ir_t3 <= x_ir_t2 * w_ir_t2;
           end
         end
 
@@ -215,21 +249,21 @@ module bz_xf_post (
         wire im_fits = (&im_top) || !(|im_top);
 
         always @(posedge clk) begin
-          if (xf_post_enable && xf_post_valid_t2) begin
-            y_re_t3 <= re_fits ? y_re_sh[MW-1:0] : {y_re_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_re_sh[SUM_W-BZ_TW_FRAC-1]}}};
-            y_im_t3 <= im_fits ? y_im_sh[MW-1:0] : {y_im_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_im_sh[SUM_W-BZ_TW_FRAC-1]}}};
+          if (xf_post_enable && xf_post_valid_t3) begin
+            y_re_t4 <= re_fits ? y_re_sh[MW-1:0] : {y_re_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_re_sh[SUM_W-BZ_TW_FRAC-1]}}};
+            y_im_t4 <= im_fits ? y_im_sh[MW-1:0] : {y_im_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_im_sh[SUM_W-BZ_TW_FRAC-1]}}};
           end
         end
 
-        assign xf_post_y_t3[2*MW*lane+:2*MW] = {y_im_t3, y_re_t3};
+        assign xf_post_y_t4[2*MW*lane+:2*MW] = {y_im_t4, y_re_t4};
       end
     end else begin : g_no_mul
-      assign xf_post_y_t3 = {4 * MW{1'b0}};
+      assign xf_post_y_t4 = {4 * MW{1'b0}};
     end
   endgenerate
 
   // Sign-extend the 18-bit result back onto the butterfly width
-  wire [4*MW-1:0] xf_post_result = xf_post_tw ? xf_post_y_t3 : xf_post_x_t1;
+  wire [4*MW-1:0] xf_post_result = xf_post_tw ? xf_post_y_t4 : xf_post_x_t1;
   wire [XF_WORD_W-1:0] xf_post_result_ext;
   generate
     for (part = 0; part < 4; part = part + 1) begin : g_ext
@@ -239,10 +273,10 @@ module bz_xf_post (
     end
   endgenerate
 
-  assign xf_post_out_valid = xf_post_bypass ? xf_post_in_valid : (xf_post_tw ? xf_post_valid_t3 : xf_post_valid_t1);
+  assign xf_post_out_valid = xf_post_bypass ? xf_post_in_valid : (xf_post_tw ? xf_post_valid_t4 : xf_post_valid_t1);
   assign xf_post_out_data = xf_post_bypass ? xf_post_in_data : xf_post_result_ext;
-  assign xf_post_out_pt = xf_post_bypass ? xf_post_in_pt : (xf_post_tw ? xf_post_pt_t3 : xf_post_pt_t1);
-  assign xf_post_out_first = xf_post_bypass ? xf_post_in_first : (xf_post_tw ? xf_post_first_t3 : xf_post_first_t1);
-  assign xf_post_busy = xf_post_valid_t1 || xf_post_valid_t2 || xf_post_valid_t3;
+  assign xf_post_out_pt = xf_post_bypass ? xf_post_in_pt : (xf_post_tw ? xf_post_pt_t4 : xf_post_pt_t1);
+  assign xf_post_out_first = xf_post_bypass ? xf_post_in_first : (xf_post_tw ? xf_post_first_t4 : xf_post_first_t1);
+  assign xf_post_busy = xf_post_valid_t1 || xf_post_valid_t2 || xf_post_valid_t3 || xf_post_valid_t4;
 
 endmodule
