@@ -42,6 +42,15 @@ test: $(TEST_TARGETS)
 -include dv/perf/perf.mk
 -include dv/formal/formal.mk
 
+# A quick subset of the top-level runs, for the mutants
+QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \
+	slot_switch@random@6@reset mask_zero@random@1 err_desc@random@1 \
+	err_ant_tlast@random@1 err_ant_tags@random@1 err_chn_length@random@1 err_chn_ahead@random@1
+
+.PHONY: test-top-quick
+test-top-quick:
+	$(MAKE) test-top TOP_RUNS="$(QUICK_RUNS)"
+
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb
 MUTANT_JOBS ?= $(shell nproc)

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import random
 import re
 import shlex
 import shutil
@@ -41,7 +42,7 @@ CONTROL_WORDS = re.compile(
 
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|wire\b|reg\b|localparam|parameter|module|"
-    r"endmodule|`|\.|begin|end|else\s*$|always|case|endcase|default)"
+    r"endmodule|`|\.|begin|end|else\s*$|always|case|endcase|default|for\b|genvar|integer)"
 )
 
 
@@ -63,10 +64,15 @@ def rtl_files():
     return found
 
 
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w\[\]\.:{}\s,+\-*']+?\s*(<=|=)(?!=)")
+
+
 def mutate(text):
     code = text.split("//")[0]
+    head = ASSIGN.match(code)
+    start = head.end() if head else 0
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.compile(pattern).search(code, start)
         if match:
             return code[: match.start()] + replacement + code[match.end():] + text[len(code):]
     return None
@@ -83,31 +89,45 @@ def candidates():
                 new = mutate(text)
                 if new is None or new == text:
                     continue
-                kind = "control" if (unit in ("ctrl", "seq") or CONTROL_WORDS.search(text)) else "data"
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
                 rows.append((unit, kind, path, number, text, new))
     return rows
 
 
-def shuf(lines, count, seed):
-    source = subprocess.run(
-        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+SHARES = {"ctrl": 4, "chan": 4, "mf": 4, "seq": 4, "solver": 4, "xform": 4, "demap": 4, "comb": 2}
+
+
+def shuf(lines, count, source):
+    picked = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + source],
         input="\n".join(lines) + "\n",
         capture_output=True,
         text=True,
         check=True,
     )
-    return [line for line in source.stdout.split("\n") if line]
+    return [line for line in picked.stdout.split("\n") if line]
 
 
 def draw(args):
     existing = load()
     taken = {(row["file"], row["line"]) for row in existing}
     pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
-    keys = [f"{index}" for index in range(len(pool))]
-    control = [key for key in keys if pool[int(key)][1] == "control"]
-    data = [key for key in keys if pool[int(key)][1] == "data"]
-    half = args.count // 2
-    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    # shuf reads its randomness from a fixed byte stream, so a draw repeats
+    source = os.path.join(ROOT, "build", "mutants", "random.bin")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(random.Random(args.seed).randbytes(1 << 20))
+    picked = []
+    for unit, share in SHARES.items():
+        for kind, count in (("control", (share + 1) // 2), ("data", share // 2)):
+            keys = [str(i) for i, row in enumerate(pool) if row[0] == unit and row[1] == kind]
+            got = shuf(keys, count, source)
+            # a unit short of one kind takes the rest from the other
+            if len(got) < count:
+                other = [str(i) for i, row in enumerate(pool)
+                         if row[0] == unit and row[1] != kind and str(i) not in picked]
+                got += shuf(other, count - len(got), source)
+            picked += got
     next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
     rows = list(existing)
     for key in picked:
@@ -121,7 +141,7 @@ def draw(args):
                 "line": str(number),
                 "old": text.strip(),
                 "new": new.strip(),
-                "test": args.test.get(unit, "test-top"),
+                "test": args.test.get(unit, "test-top-quick"),
             }
         )
         next_id += 1
@@ -213,7 +233,6 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=20261220)
     draw_parser.add_argument("--test", type=lambda text: dict(item.split("=") for item in text.split(",")), default={})
     run_parser = sub.add_parser("run")
