@@ -284,6 +284,38 @@ The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
 ``sol_t_sum`` and the pass's own ``rho``.
 
+Latencies and buffers
+---------------------
+
+The fixed latencies below are beyond each unit's data dependence. The round
+trip of a pass stays within the 2,452 cycles that full load allows.
+
+============================== ========== ==========
+Path                           Budget     As built
+============================== ========== ==========
+Solver, input to last e        160        143
+IDFT beyond its last input     35         32
+Demapper                       20         20
+DFT beyond its last input      35         31
+Scalars after the solver sum   10         36
+============================== ========== ==========
+
+The scalar path exceeds its budget because it runs eight users through one
+reciprocal. Most of it overlaps the IDFT latency, and a frame whose scalars are
+late waits at the demapper input. The full-load run keeps its input and solver
+targets with it.
+
+============================== ===================================================
+Buffer                         Size
+============================== ===================================================
+LLR FIFO                       1,280 beats, in 320 words of four beats. A final
+                               pass at N = 256 and 256-QAM reserves up to 1,042.
+IDFT input buffer              64 subcarriers
+Antenna input buffer           16 beats
+Radio-unit skew FIFOs          32 beats each, enough for the combiner's slot
+                               turnaround at line rate
+============================== ===================================================
+
 Top level
 ---------
 
