@@ -41,6 +41,7 @@ test: $(TEST_TARGETS)
 -include dv/tb_dist/tb.mk
 -include dv/perf/perf.mk
 -include dv/formal/formal.mk
+-include dv/cov/cov.mk
 
 # A quick subset of the top-level runs, for the mutants
 QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \

@@ -9,6 +9,7 @@ dv/checkers/bz_solver_chk.sv
 dv/checkers/bz_xform_chk.sv
 dv/checkers/bz_top_chk.sv
 dv/checkers/bz_formal_props_chk.sv
+dv/checkers/bz_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_axis_src.sv
 dv/tb/bz_tb_llr_sink.sv
