@@ -45,13 +45,19 @@ through `sw/bz_regs.h`.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on each build
-make test      # model tests, unit testbenches, top-level tests
-make elab      # synthesis reader: no latch, loop, undriven or multiply driven net
+make lint       # Verilator -Wall and slang on each build
+make test       # model tests, unit testbenches, central and distributed top-level tests
+make elab       # synthesis reader: no latch, loop, undriven or multiply driven net
+make formal     # SymbiYosys proofs of the queue, FIFOs and buffer ownership
+make coverage   # line and branch coverage of the RTL and the test plan's cover points
+make mutants    # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
 ```
 
-`.ci/run` installs what these need and runs them. Tool commands are kept in
-`tools/` (see `tools/README.rst`).
+`.ci/run` installs what these need (Python packages in a virtual environment
+under `build/`) and runs them in this order. The measurements below have their
+own targets and are not part of CI. `make synth` needs the ASAP7 platform of
+the OpenROAD flow. Tool commands are kept in `tools/` (see
+`tools/README.rst`).
 
 ## Measured results
 
