@@ -7,8 +7,8 @@ was worked through the plan step by step. The plan was fixed, and the table
 names the test or run that covers each fix. A second round of cases, found
 later by reading the plan and the requirements, is in the second table.
 
-The status column says whether the covering test exists and passes on the RTL
-as committed. Where it does not, the known-issues list of the README says so.
+Every covering case named here exists and passes on the committed RTL in
+``make test``.
 
 First review
 ------------

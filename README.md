@@ -131,3 +131,14 @@ every RAM over 4,096 bits on the PDK's macros.
 | Memory macros | 180 (80 of 2048x39 for H^H, 17 of 256x256, 13 of 256x32, 9 of 256x128, 1 of 256x64, 3 small, 57 register files) |
 
 ## Known issues
+
+| Issue | Figure and reason |
+|---|---|
+| Timing at 480 MHz is not signed off | `make synth`: +9.3 ps on the synthesis layout estimate, -423.3 ps and 3,305 failing endpoints on the unbuffered timing report, mostly a register feeding one 18x18 product (2,475 endpoints in the solver). Two rounds of RTL fixes were made. No layout was run, so neither figure is post-route. |
+| Distributed build misses the MSE targets at SNR 30 dB with a 20 dB spread | `make measure-accuracy-dist`: first pass 0.255 dB, final pass 0.245 dB, against 0.1 and 0.15. The radio units' frames carry 16-bit mantissas with one exponent per frame, which leaves a user 20 dB down about nine bits of partial G. Passing needs a wider payload or per-subcarrier exponents, which is an interface change. |
+| Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
+| Scalar turnaround above its budget | 36 cycles after the solver's sum against 10. Frames wait at the demapper input for their scalars, about 700 cycles over the 200 passes of the full-load run, which still meets its targets. |
+| Combiner timer start | When every unit has skipped a frame while another unit has sent nothing since reset, that frame's timer never starts, and it waits until the silent unit sends. No case reaches it. |
+| Release steps not run | No layout (`make pnr`), no equivalence check of a netlist, no gate-level simulation from unknown state. |
+| RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
+| LDL^H error bound | Checked on the model's factors in the solver vector generator. The RTL's internal L and D are checked only through bit-exact outputs. |
