@@ -125,10 +125,11 @@ every RAM over 4,096 bits on the PDK's macros.
 
 | Figure | Result |
 |---|---|
-| Worst setup slack, synthesis layout estimate | +9 ps |
-| Worst setup slack, unbuffered timing report | -381.8 ps |
-| Cells, registers | 1,177,708, 234,605 |
-| Memory macros | 180 (80 of 2048x39 for H^H, 17 of 256x256, 13 of 256x32, 9 of 256x128, 1 of 256x64, 3 small, 57 register files) |
+| Worst setup slack, synthesis layout estimate | +9.3 ps |
+| Worst setup slack, unbuffered timing report | -423.3 ps (3,305 failing endpoints) |
+| Cells, registers | 1,249,915, 245,614 |
+| Area | 537,618 um2, of which 350,000 um2 in macros |
+| Memory macros | 180: 80 of 2048x39 (H^H), 17 of 256x256, 13 of 256x32, 9 of 256x128, 1 of 256x64, 3 of 64-deep one-port, 48 of 128x64 and 9 of 64x64 register files |
 
 ## Known issues
 
