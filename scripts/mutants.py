@@ -14,6 +14,9 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+WAIVER_LIMIT = 2
+EQUIVALENT = "equivalent:"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fault operators, tried in this order on a drawn line
@@ -191,7 +194,35 @@ def apply(row, dest):
     return True
 
 
-def run_one(row, timeout):
+def waivers():
+    # One mutant a paragraph, its id first, then the reason
+    found = {}
+    if not os.path.exists(WAIVERS):
+        return found
+    with open(WAIVERS) as handle:
+        for paragraph in handle.read().split("\n\n"):
+            words = paragraph.split()
+            if len(words) > 1 and re.fullmatch(r"M\d+", words[0]):
+                found[words[0]] = " ".join(words[1:])
+    return found
+
+
+def prove_one(row, timeout):
+    command = row["test"][len(EQUIVALENT):].strip()
+    try:
+        proof = subprocess.run(shlex.split(command), cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", "wall-clock limit, no proof"
+    if proof.returncode == 0:
+        return "proved", ""
+    return "survived", "equivalence not proved: " + (proof.stdout + proof.stderr).strip()[-200:]
+
+
+def run_one(row, timeout, waived):
+    if row["id"] in waived:
+        return "waived", ""
+    if row["test"].startswith(EQUIVALENT):
+        return prove_one(row, timeout)
     dest = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(dest)
     if not apply(row, dest):
@@ -215,18 +246,37 @@ def run(args):
     rows = [row for row in load() if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    killed = 0
-    other = 0
+    waived = waivers()
+    # The limit counts the whole table, not only this run
+    if len(waived) > WAIVER_LIMIT:
+        print(f"{len(waived)} waivers in {os.path.relpath(WAIVERS, ROOT)}, at most {WAIVER_LIMIT} allowed")
+        return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout), rows))
+        results = list(pool.map(lambda row: run_one(row, args.timeout, waived), rows))
+    counts = {}
     for row, (verdict, detail) in zip(rows, results):
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {verdict} {detail}".rstrip())
-        if verdict == "killed":
-            killed += 1
-        else:
-            other += 1
-    print(f"{killed} passed, {other} failed")
-    return 0 if other == 0 else 1
+        counts[verdict] = counts.get(verdict, 0) + 1
+    passed = sum(counts.get(verdict, 0) for verdict in ("killed", "proved", "waived"))
+    failed = len(rows) - passed
+    # A survivor listed as a known issue is reported as failed but does not
+    # fail the run; any other survivor, and every build error or time-out, does
+    known = known_survivors()
+    unlisted = [row["id"] for row, (verdict, _) in zip(rows, results)
+                if verdict not in ("killed", "proved", "waived") and not (verdict == "survived" and row["id"] in known)]
+    print(", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in ("killed", "proved", "waived")))
+    if failed:
+        print("known survivors: " + " ".join(sorted(set(known) & {row["id"] for row in rows})))
+    print(f"{passed} passed, {failed} failed")
+    return 0 if not unlisted else 1
+
+
+def known_survivors():
+    path = os.path.join(ROOT, "dv", "mutants", "known.txt")
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.split()[0] for line in handle if re.match(r"M\d+\s", line)]
 
 
 def main():

@@ -124,6 +124,9 @@ module bz_chan_chk (
       chan_ld_done |-> chan_ld_plane == plane && chan_ld_gbuf == gbuf &&
       plane_busy[chan_ld_plane] && gbuf_busy[chan_ld_gbuf]);
 
+  a_done_gbuf_range :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_ld_gbuf < NGBUF);
+
   a_done_all_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       chan_ld_done && !chan_ld_erased |-> words_q == (9'd64 << ncode));

@@ -99,6 +99,10 @@ module bz_solver_chk (
   )}}}) == '0)
   else $error("solver: nonzero correction of an inactive user");
 
+  a_flags_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sol_e_first || sol_e_last |-> sol_e_valid)
+  else $error("solver: first or last flag without a correction");
+
   // Sums and events
   a_sum_with_last :
   assert property (@(posedge clk) disable iff (!rst_n) sol_t_valid == (sol_e_valid && sol_e_last))

@@ -473,6 +473,35 @@ module bz_tb;
           "irq is %0d with IRQ_STATUS %03h and every source enabled", irq, value[8:0]));
   endtask
 
+  // Clear one counter by a write, preferably one that has counted, and read
+  // it back as zero while every other counter keeps its count.
+  task automatic check_counter_clear();
+    logic [31:0] value;
+    int cleared;
+    if (counter_name.size() == 0) return;
+    cleared = 0;
+    foreach (counter_value[i])
+    if (counter_value[i] > 0) begin
+      cleared = i;
+      break;
+    end
+    reg_write(register_address(counter_name[cleared]), 32'h0);
+    reg_read(register_address(counter_name[cleared]), value);
+    check(value == 0, $sformatf("%s reads %0d after a clear", counter_name[cleared], value));
+
+    foreach (counter_name[i]) begin
+      if (i == cleared) continue;
+      reg_read(register_address(counter_name[i]), value);
+      check(value == counter_value[i], $sformatf(
+            "%s reads %0d after %s was cleared, expected %0d",
+            counter_name[i],
+            value,
+            counter_name[cleared],
+            counter_value[i]
+            ));
+    end
+  endtask
+
   task automatic check_status();
     logic [31:0] tag_before;
     logic [31:0] tag_after;
@@ -716,6 +745,7 @@ module bz_tb;
       u_sb.final_check();
       check_counters();
       check_status();
+      check_counter_clear();
     end else begin
       if (u_mon.watchdog_fired) errors++;
       u_sb.final_check();

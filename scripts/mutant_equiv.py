@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+"""Prove a mutant equivalent to the original RTL by induction over one clock step."""
+
+# Both copies of the enclosing module are flattened and every flip-flop is cut
+# into a present-state input and a next-state output. The original and the
+# mutant share the inputs and every present state except the mutated
+# flip-flops, which start in a stated relation. The check proves that the
+# outputs and next states are then equal again and the mutated flip-flops
+# still keep their relation. Both copies leave the same initial state, where
+# the relation holds, so the step carries it over every later cycle and the
+# proof is complete. Reset is a free input of the step, so a reset at any time
+# is covered. RAM wrappers are cut out and their read data shared, which is
+# sound because both copies must also drive the same RAM inputs.
+
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mutants  # noqa: E402
+
+ROOT = mutants.ROOT
+RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
+
+# Per mutant: enclosing module, its file lists, the mutated flip-flops and the
+# relation they keep. In the relation, G(NAME) is a flip-flop of the original
+# and M(NAME) its twin in the mutant. The relation must hold for equal states.
+# The bare flip-flop of a register with an asynchronous reset gets a derived
+# name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
+# register's own name. Look it up in the gold netlist of the proof.
+PROOFS = {
+    "M05": {
+        "top": "bz_chan",
+        "lists": ["rtl/common/files.f", "rtl/chan/files.f"],
+        "free": ["chan_cnt_q_$mux_Y_B"],
+        # The count is reloaded on the first beat of a packet, before LOAD
+        "relation": "G(chan_cnt_q_$mux_Y_B) == M(chan_cnt_q_$mux_Y_B) || "
+                    "(G(chan_cnt_q_$mux_Y_B) == 14'd0 && M(chan_cnt_q_$mux_Y_B) == 14'h3fff && "
+                    "G(chan_state_d_$sdff_D_Q) != 3'd2)",
+    },
+    "M27": {
+        "top": "bz_demap_dim",
+        "lists": ["rtl/common/files.f", "rtl/demap/files.f"],
+        "free": ["dm_lam_left_big_s7"],
+        # An amount of exactly the output width saturates either way
+        "relation": "G(dm_lam_left_big_s7) == M(dm_lam_left_big_s7) || "
+                    "(G(dm_lam_left_amt_s7) == 10'd20 && G(dm_lam_left_big_s7) && !M(dm_lam_left_big_s7))",
+    },
+}
+
+
+def file_list(path):
+    incdirs, files = [], []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("+incdir+"):
+                incdirs.append(line[len("+incdir+"):])
+            elif line.startswith("-f "):
+                more_inc, more_files = file_list(line[3:].strip())
+                incdirs += more_inc
+                files += more_files
+            else:
+                files.append(line)
+    return incdirs, files
+
+
+def escape(name):
+    return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else "\\" + name + " "
+
+
+def prepare(side, tree, proof, out):
+    incdirs = ["rtl/include"]
+    files = []
+    for path in proof["lists"]:
+        more_inc, more_files = file_list(path)
+        incdirs += more_inc
+        files += more_files
+    # Relative paths, so that names derived from them match in both copies
+    flags = " ".join("-I" + d for d in dict.fromkeys(incdirs))
+    reads = []
+    for path in dict.fromkeys(files):
+        lib = "-lib " if path in RAMS else ""
+        reads.append(f"read_verilog -sv {lib}{flags} {path}")
+    keep = " ".join(f"w:{escape(name).strip()}" for name in proof["free"])
+    script = "\n".join(reads + [
+        f"hierarchy -top {proof['top']}",
+        "proc",
+        "flatten",
+        "opt_clean",
+        "memory -nomap",
+        "memory_map",
+        "opt_clean",
+        f"expose -evert {proof['top']}/t:*bz_ram_*",
+        "async2sync",
+        # the reset mux takes the register's name, so name the bare flip-flop after it
+        "autoname",
+        f"select -assert-min 1 {keep}" if keep else "",
+        "dffunmap",
+        f"expose -evert-dff {proof['top']}/t:$dff",
+        # function variables of clocked blocks leave undriven copies behind
+        "setundef -undriven -zero",
+        "opt_clean",
+        f"rename {proof['top']} {side}",
+        f"write_rtlil {out}.il",
+        f"write_json {out}.json",
+    ])
+    with open(out + ".ys", "w") as handle:
+        handle.write(script + "\n")
+    log = open(out + ".log", "w")
+    return subprocess.run(["yosys", "-q", "-s", out + ".ys"], cwd=tree, stdout=log,
+                          stderr=subprocess.STDOUT).returncode
+
+
+def ports(path, name):
+    with open(path) as handle:
+        module = json.load(handle)["modules"][name]
+    return {port: (info["direction"], len(info["bits"])) for port, info in module["ports"].items()}
+
+
+def relation(text, free, state):
+    def name(side, wire):
+        if state == "q" and wire not in free:
+            return escape(wire + ".q")
+        return escape(f"{side}_{wire}.{state}")
+    text = re.sub(r"G\(([\w$]+)\)", lambda match: name("g", match.group(1)), text)
+    return re.sub(r"M\(([\w$]+)\)", lambda match: name("m", match.group(1)), text)
+
+
+def miter(proof, gold, gate):
+    if gold != gate:
+        raise SystemExit("the two copies differ in their ports")
+    free = set(proof["free"])
+    shared = [n for n, (way, _) in sorted(gold.items())
+              if way == "input" and n[:-2] not in free]
+    split = [n for n, (way, _) in sorted(gold.items()) if way == "input" and n not in shared]
+    outputs = [n for n, (way, _) in sorted(gold.items()) if way == "output" and not n.endswith(".c")]
+    ports = [f"    input wire [{gold[n][1] - 1}:0] {escape(n)}" for n in shared]
+    ports += [f"    input wire [{gold[n][1] - 1}:0] {escape(p + n)}" for n in split for p in ("g_", "m_")]
+    lines = ["module miter (", ",\n".join(ports), ");"]
+    for name in outputs:
+        for prefix in ("g_", "m_"):
+            lines.append(f"  wire [{gold[name][1] - 1}:0] {escape(prefix + name)};")
+    for side, prefix in (("gold", "g_"), ("gate", "m_")):
+        connections = [f".{escape(n)}({escape(n)})" for n in shared]
+        connections += [f".{escape(n)}({escape(prefix + n)})" for n in split]
+        connections += [f".{escape(n)}({escape(prefix + n)})" for n in outputs]
+        lines.append(f"  {side} u_{side} (\n    " + ",\n    ".join(connections) + "\n  );")
+    same = [f"({escape('g_' + n)} == {escape('m_' + n)})" for n in outputs if n[:-2] not in free]
+    lines += [
+        "",
+        "  always @* begin",
+        f"    assume ({relation(proof['relation'], free, 'q')});",
+        "    assert (" + " && ".join(same) + ");",
+        f"    assert ({relation(proof['relation'], free, 'd')});",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def prove(mutant_id, build, timeout):
+    rows = {row["id"]: row for row in mutants.load()}
+    if mutant_id not in PROOFS or mutant_id not in rows:
+        print(f"{mutant_id}: no proof set up")
+        return 1
+    proof = PROOFS[mutant_id]
+    work = os.path.join(ROOT, build, "equiv", mutant_id)
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    trees = {}
+    for side in ("gold", "gate"):
+        trees[side] = os.path.join(work, side)
+        os.makedirs(trees[side])
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(trees[side], "rtl"))
+    if not mutants.apply(rows[mutant_id], trees["gate"]):
+        print(f"{mutant_id}: line changed since the draw")
+        return 1
+
+    for side in ("gold", "gate"):
+        if prepare(side, trees[side], proof, os.path.join(work, side)) != 0:
+            print(f"{mutant_id}: the {side} copy does not build, see {work}/{side}.log")
+            return 1
+    # Wires that merely alias a mutated flip-flop get their own ports too
+    with open(os.path.join(work, "gold.il")) as handle:
+        text = handle.read()
+    for name in list(proof["free"]):
+        source = re.search(r"^\s*connect " + re.escape("\\" + name + ".d") + r" (.+)$", text, re.M)
+        if not source:
+            continue
+        alias = re.compile(r"^\s*connect (\S+)\.d " + re.escape(source.group(1)) + r"$", re.M)
+        proof["free"] += [match.group(1).lstrip("\\") for match in alias.finditer(text)
+                          if match.group(1).lstrip("\\") != name]
+
+    gold = ports(os.path.join(work, "gold.json"), "gold")
+    gate = ports(os.path.join(work, "gate.json"), "gate")
+    with open(os.path.join(work, "miter.sv"), "w") as handle:
+        handle.write(miter(proof, gold, gate))
+
+    with open(os.path.join(work, "step.ys"), "w") as handle:
+        handle.write("\n".join([
+            "read_rtlil gold.il",
+            "read_rtlil gate.il",
+            "read_verilog -formal -sv miter.sv",
+            "hierarchy -top miter",
+            "proc",
+            "flatten",
+            "chformal -lower",
+            "opt -full",
+            "select -assert-none t:$dff t:$adff t:$dffe t:$adffe t:$mem_v2",
+            "sat -prove-asserts -set-assumes -verify",
+            "",
+        ]))
+    with open(os.path.join(work, "step.log"), "w") as log:
+        result = subprocess.run(["timeout", str(timeout), "yosys", "-q", "-s", "step.ys"], cwd=work,
+                                stdout=log, stderr=subprocess.STDOUT)
+    verdict = "PASS" if result.returncode == 0 else ("TIMEOUT" if result.returncode == 124 else "FAIL")
+    print(f"{mutant_id} {proof['top']}: {verdict}")
+    return 0 if verdict == "PASS" else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    failed = 0
+    for mutant_id in args.ids:
+        failed += prove(mutant_id, args.build, args.timeout)
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
