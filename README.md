@@ -118,6 +118,14 @@ erased by stream faults) and 15 distributed runs over 13 cases (62 blocks).
 The RTL matched the model bit for bit on every one of these blocks, in LLRs,
 status and counters.
 
+### Coverage, proofs and mutants (RTL)
+
+| Target | Result |
+|---|---|
+| `make coverage` | Verilator line points 601 of 602 (99.8 %) and branch points 986 of 992 (99.4 %) over both builds' runs, exclusions with reasons in dv/cov/exclusions.txt, all 36 cover points of the test plan hit |
+| `make formal` | six SymbiYosys tasks proved in full (no bounded result): descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, and the sequencer's buffer ownership and final-pass order |
+| `make mutants` | 23 of 30 killed, 2 proved equivalent, 2 waived, 3 surviving (known issues) |
+
 ### Synthesis (RTL, slow corner)
 
 `make synth` synthesizes the full central build at 480 MHz (2,083 ps) with
@@ -142,4 +150,5 @@ every RAM over 4,096 bits on the PDK's macros.
 | Combiner timer start | When every unit has skipped a frame while another unit has sent nothing since reset, that frame's timer never starts, and it waits until the silent unit sends. No case reaches it. |
 | Release steps not run | No layout (`make pnr`), no equivalence check of a netlist, no gate-level simulation from unknown state. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
+| Three mutants survive | `make mutants`: of the 30 deliberate test bugs, 23 are killed by their tests, 2 are proved equivalent and 2 are waived with reasons (dv/mutants/waivers.txt). M11, M19 and M24 survive, each a value that we expect never reaches an output, with neither a test nor a proof yet (dv/mutants/known.txt). They are reported as failed without failing the run. |
 | LDL^H error bound | Checked on the model's factors in the solver vector generator. The RTL's internal L and D are checked only through bit-exact outputs. |
