@@ -111,9 +111,10 @@ backpressure, worst latency 11,112 cycles from the last z beat.
 
 ### Bit-exact agreement (RTL)
 
-`make test` runs the model tests (194), the solver and transform unit
-testbenches, 26 central top-level runs over 20 cases (160 blocks, 19 of them
-erased by stream faults) and 15 distributed runs over 13 cases (62 blocks).
+`make test` runs the model tests (196), the solver and transform unit
+testbenches, 28 central top-level runs over 22 cases (over 160 blocks, 19 of
+them erased by stream faults) and 15 distributed runs over 13 cases (62
+blocks).
 `make measure-perf` adds 242 paced blocks and `make measure-perf-dist` 100.
 The RTL matched the model bit for bit on every one of these blocks, in LLRs,
 status and counters.
