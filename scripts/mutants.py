@@ -15,6 +15,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+KNOWN = os.path.join(ROOT, "dv", "mutants", "known.txt")
 WAIVER_LIMIT = 2
 EQUIVALENT = "equivalent:"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
@@ -194,12 +195,12 @@ def apply(row, dest):
     return True
 
 
-def waivers():
+def id_notes(path):
     # One mutant a paragraph, its id first, then the reason
     found = {}
-    if not os.path.exists(WAIVERS):
+    if not os.path.exists(path):
         return found
-    with open(WAIVERS) as handle:
+    with open(path) as handle:
         for paragraph in handle.read().split("\n\n"):
             words = paragraph.split()
             if len(words) > 1 and re.fullmatch(r"M\d+", words[0]):
@@ -246,7 +247,7 @@ def run(args):
     rows = [row for row in load() if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    waived = waivers()
+    waived = id_notes(WAIVERS)
     # The limit counts the whole table, not only this run
     if len(waived) > WAIVER_LIMIT:
         print(f"{len(waived)} waivers in {os.path.relpath(WAIVERS, ROOT)}, at most {WAIVER_LIMIT} allowed")
@@ -261,7 +262,7 @@ def run(args):
     failed = len(rows) - passed
     # A survivor listed as a known issue is reported as failed but does not
     # fail the run; any other survivor, and every build error or time-out, does
-    known = known_survivors()
+    known = id_notes(KNOWN)
     unlisted = [row["id"] for row, (verdict, _) in zip(rows, results)
                 if verdict not in ("killed", "proved", "waived") and not (verdict == "survived" and row["id"] in known)]
     print(", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in ("killed", "proved", "waived")))
@@ -269,14 +270,6 @@ def run(args):
         print("known survivors: " + " ".join(sorted(set(known) & {row["id"] for row in rows})))
     print(f"{passed} passed, {failed} failed")
     return 0 if not unlisted else 1
-
-
-def known_survivors():
-    path = os.path.join(ROOT, "dv", "mutants", "known.txt")
-    if not os.path.exists(path):
-        return []
-    with open(path) as handle:
-        return [line.split()[0] for line in handle if re.match(r"M\d+\s", line)]
 
 
 def main():
