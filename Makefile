@@ -7,10 +7,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
 
-BUILDS := central
-ifneq ($(wildcard rtl/top/bz_distributed_top.v),)
-BUILDS += distributed
-endif
+BUILDS := central distributed
 
 .PHONY: all lint test elab clean
 
@@ -34,14 +31,15 @@ elab-%:
 TEST_TARGETS := test-model test-solver test-xform test-top test-dist
 test: $(TEST_TARGETS)
 
--include dv/model/model.mk
--include dv/model/dist.mk
--include dv/unit/*/unit.mk
--include dv/tb/tb.mk
--include dv/tb_dist/tb.mk
--include dv/perf/perf.mk
--include dv/formal/formal.mk
--include dv/cov/cov.mk
+include dv/model/model.mk
+include dv/model/dist.mk
+include dv/unit/solver/unit.mk
+include dv/unit/xform/unit.mk
+include dv/tb/tb.mk
+include dv/tb_dist/tb.mk
+include dv/perf/perf.mk
+include dv/formal/formal.mk
+include dv/cov/cov.mk
 
 # A quick subset of the top-level runs, for the mutants
 QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \

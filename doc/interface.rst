@@ -174,23 +174,56 @@ Bits         Field     Meaning
 ============ ========= =====================================================
 1:0          kind      0: partial G of a slot, 1: partial z of a block
 7:4          slot tag
-11:8         block     block index (z frames)
-20:16        exponent  the frame's block exponent ``e_r``, 0 to 31
+11:8         block     block index (z frames, zero in G frames)
+20:16        exponent  z frames: the block exponent ``e_r``, 0 to 31.
+                       G frames: zero, not used
 63:21        zero
 ============ ========= =====================================================
 
-Payload beats carry two complex values, I16 at bits 15..0 and Q16 at 31..16
-for the first and the same at 47..32 and 63..48 for the second. A value is
-``mantissa * 2^e_r``. A z frame holds ``z[u]`` for ``k = 0 .. N-1`` and ``u =
-0 .. 7``, two users per beat, ``4N`` beats. A G frame holds for each ``k`` the
-36 entries of the partial Gram matrix in the G buffer's order (the eight
-diagonals with Q = 0, then the 28 off-diagonals), ``18N`` beats.
+A z frame holds ``z[u]`` for ``k = 0 .. N-1`` and ``u = 0 .. 7``, two users
+per beat, ``4N`` beats. Each beat carries two complex values, I16 at bits
+15..0 and Q16 at 31..16 for the first and the same at 47..32 and 63..48 for the
+second. A value is ``mantissa * 2^e_r``.
+
+A G frame holds the partial Gram matrix of every subcarrier in block floating
+point with one exponent per subcarrier, the format that G has everywhere else
+in the design. Subcarrier ``k`` takes 18 beats, ``18N`` beats in all. We read
+the 18 beats of one subcarrier as one 1,152-bit word ``W``, beat ``j`` being
+bits ``64j+63 .. 64j``:
+
+================== ============ ==============================================
+Bits of W          Field        Meaning
+================== ============ ==============================================
+4:0                exponent     ``e_r(k)``, 0 to 31
+7:5                zero
+17u+24 .. 17u+8    diagonal u   ``G[u][u]`` mantissa, unsigned 17 bits,
+                                u = 0 .. 7
+36o+161 .. 36o+144 real o       off-diagonal ``o`` in the G buffer's row
+                                order, signed 18 bits, o = 0 .. 27
+36o+179 .. 36o+162 imaginary o  the same, imaginary part
+================== ============ ==============================================
+
+A value is ``mantissa * 2^e_r(k)``. The exponent comes in the subcarrier's
+first beat, so the combiner knows all four units' exponents before their
+entries arrive. A radio unit picks ``e_r(k)`` as it likes. The reference
+model takes the smallest exponent at which every rounded diagonal fits 17
+unsigned bits and every rounded off-diagonal part fits 18 signed bits.
+
+A unit sends slot S's G frame after its last z frame of slot S-1 and before
+its first z frame of slot S. At N = 256 the G frame is 4,609 beats long and
+the gap between two z frames paced at the block period is 3,475 beats, so the
+slot's first z frame starts up to 1,134 cycles late. The latency target
+allows for this.
 
 The combiner pops the four units in lockstep when their next frames have the
 same kind, slot and block. It shifts each mantissa right to the largest of the
 four exponents with ``rnd``, sums them and hands the result on to the block
 exponent and z scaling of the central build (the partial values of the four
-units together form G and z of all 64 antennas).
+units together form G and z of all 64 antennas). For a z frame the four
+exponents are the frames' ``e_r``. For a G frame they are the four
+``e_r(k)`` of each subcarrier, so every subcarrier is aligned on its own:
+with ``E(k) = max over r of e_r(k)`` the combined entry is
+``(sum over r of rnd(m_r, E(k) - e_r(k))) * 2^E(k)``.
 
 A unit is late when its frame for the slot and block that the others have
 reached has not started within LATE_TIMEOUT cycles of the first of the others,

@@ -51,4 +51,4 @@ test-dist: $(DIST_RESULTS)
 	echo "$$pass passed, $$((total - pass)) failed"; \
 	[ $$pass -eq $$total ]
 
--include dv/tb_dist/perf.mk
+include dv/tb_dist/perf.mk
