@@ -181,12 +181,22 @@ def copy_tree(dest):
             shutil.copy(source, dest)
 
 
+def locate(lines, row):
+    # A line that only moved keeps its row: take the occurrence of the old
+    # text nearest the recorded line number
+    recorded = int(row["line"]) - 1
+    found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not found:
+        return None
+    return min(found, key=lambda index: (abs(index - recorded), index))
+
+
 def apply(row, dest):
     path = os.path.join(dest, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
@@ -243,6 +253,21 @@ def run_one(row, timeout, waived):
     return "survived", ""
 
 
+def track(args):
+    # Rewrite the recorded line numbers of rows whose line has moved
+    rows = load()
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            index = locate(handle.read().split("\n"), row)
+        if index is not None and index + 1 != int(row["line"]):
+            print(f"{row['id']} {row['file']}: line {row['line']} -> {index + 1}")
+            row["line"] = str(index + 1)
+    save(rows)
+
+
 def run(args):
     rows = [row for row in load() if row["unit"] in args.units]
     if args.ids:
@@ -283,7 +308,11 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    sub.add_parser("track")
     args = parser.parse_args()
+    if args.command == "track":
+        track(args)
+        return 0
     if args.command == "draw":
         draw(args)
         return 0
