@@ -270,7 +270,8 @@ nothing. A write to a read-only register is ignored without error.
 =========== =========== ======= ==============================================
 Offset      Name        Access  Contents
 =========== =========== ======= ==============================================
-0x000       ID          RO      0x425A0100
+0x000       ID          RO      0x425A0100: [31:16] 0x425A, [15:8] major
+                                version 1, [7:0] minor version 0
 0x004       BUILD       RO      bit 0: 0 central, 1 distributed
 0x010       DESC_SIZE   RW      [1:0] N code, [16:8] CP
 0x014       DESC_ITER   RW      [2:0] passes, [11:8] blocks, [23:16] user mask

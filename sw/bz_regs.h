@@ -35,6 +35,14 @@
 #define BZ_IRQ_ENABLE_RESET   0x000u
 #define BZ_DESC_RESET         0x000u
 
+/* ID fields */
+#define BZ_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)
+#define BZ_ID_MAJOR(v)        (((v) >> 8) & 0xFFu)
+#define BZ_ID_MINOR(v)        ((v) & 0xFFu)
+#define BZ_ID_MAGIC_VALUE     0x425Au
+#define BZ_VERSION_MAJOR      1u
+#define BZ_VERSION_MINOR      0u
+
 /* BUILD */
 #define BZ_BUILD_DISTRIBUTED  0x1u
 
