@@ -140,6 +140,9 @@ def apply_faults(units, faults, rng, timeout, skew, jitter):
         skips.append((r, si, fault, [f.key for f in units[r] if f.key[0] != "bad" and f.key[1] == si]))
         units[r][:] = [f for f in units[r] if f.key[0] == "bad" or f.key[1] != si]
     for r, si, fault, skipped in skips:
+        # A run of skipped slots gates once, on the last of them
+        if any(q == r and later == si + 1 for q, later, _, _ in skips):
+            continue
         other = next(q for q in range(ru.NRU) if q != r)
         nxt = next((f for f in units[r] if f.key[0] != "bad" and f.key[1] > si), None)
         if nxt is None:
@@ -189,7 +192,7 @@ def build(case):
         for r in range(ru.NRU):
             extra = int(opts["exp_extra"][r])
             if opts["exp_extra_random"]:
-                extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
+                extra = extra + rng.integers(0, opts["exp_extra_random"] + 1, slot["n"])
             ent_re, ent_im = ru.partial_gram(data[i].h_re, data[i].h_im, r)
             ent_re, ent_im = ent_re << opts["value_shift"][r], ent_im << opts["value_shift"][r]
             words, e = ru.g_frame(ent_re, ent_im, tag, extra)
@@ -243,6 +246,13 @@ def ru_span(units, opts):
     return beats + beats // 4 + wait + 100
 
 
+def exponent_range(exponent):
+    """A z frame's exponent, or the lowest and highest of a G frame's."""
+    if np.ndim(exponent):
+        return [int(np.min(exponent)), int(np.max(exponent))]
+    return int(exponent)
+
+
 def write(outdir, slots, pushes, units, streams, res, opts, case):
     os.makedirs(outdir, exist_ok=True)
     with open(os.path.join(outdir, "desc.txt"), "w") as f:
@@ -294,7 +304,7 @@ def write(outdir, slots, pushes, units, streams, res, opts, case):
         blocks=len(res.blocks),
         block_list=[[b["tag"], b["blk"], int(b["erased"])] for b in res.blocks],
         erased_blocks=sum(int(b["erased"]) for b in res.blocks),
-        frame_exponents=[[fr.exponent for fr in units[r]] for r in range(ru.NRU)],
+        frame_exponents=[[exponent_range(fr.exponent) for fr in units[r]] for r in range(ru.NRU)],
         block_exponents=sorted({v for b in res.blocks if not b["erased"] for v in b["s"]}),
         frame_log=[list(entry) for entry in res.frame_log],
         ru_beats=[len(s) for s in streams],

@@ -32,12 +32,6 @@ class Exponents:
         return ", ".join("%s %d to %d" % (name, low, high) for name, (low, high) in sorted(self.seen.items()))
 
 
-def received(words, per_k):
-    """Mantissas and exponent of one frame as the combiner reads it off the wire."""
-    m_re, m_im = ru.unpack_pairs(words[1:], per_k)
-    return m_re, m_im, ru.split_header(words[0])["exp"]
-
-
 def unit_frames(slot, nb, tag):
     """Every unit's G frame and z frames of one slot, as word lists."""
     g_frames = []
@@ -54,14 +48,14 @@ def unit_frames(slot, nb, tag):
 
 def combined(desc, g_frames, z_frames, exponents):
     """G and z of the detection, combined from the units' frames."""
-    g_parts = [received(words, ru.G_ENTRIES) for words in g_frames]
-    exponents.note("G frame", [e for _, _, e in g_parts])
+    g_parts = [ru.received(ru.KIND_G, words) for words in g_frames]
+    exponents.note("G subcarrier", [e for _, _, e in g_parts])
     c_re, c_im, e = ru.combine(g_parts)
     gram = ru.normalize_g(c_re, c_im, e, desc.mask)
     exponents.note("block", gram["s"])
     z_re, z_im = [], []
     for frames in z_frames:
-        z_parts = [received(words, 8) for words in frames]
+        z_parts = [ru.received(ru.KIND_Z, words) for words in frames]
         exponents.note("z frame", [e for _, _, e in z_parts])
         c_re, c_im, e = ru.combine(z_parts)
         re, im = ru.scale_z(c_re, c_im, e, gram["s"])

@@ -12,8 +12,17 @@ KIND_G = 0
 KIND_Z = 1
 MANT_W = 16
 EXP_MAX = 31
+
+# G word of one subcarrier: exponent, then the diagonals and the off-diagonal
+# parts, each at its own width
+G_EXP_W = 5
+G_DIAG_W = 17
+G_OFF_W = 18
+G_DIAG_LSB = 8
+G_OFF_LSB = G_DIAG_LSB + 8 * G_DIAG_W
 G_ENTRIES = 8 + A.NOFF
-G_BEATS_PER_K = G_ENTRIES // 2
+G_BEATS_PER_K = 18
+G_WORD_W = 64 * G_BEATS_PER_K
 Z_BEATS_PER_K = 4
 
 OFF_U = np.array([u for u, _ in A.OFF_PAIRS])
@@ -49,15 +58,26 @@ def partial_mf(h_re, h_im, y_re, y_im, unit):
     return z_re, z_im
 
 
-# Frame exponent and mantissas
+# Frame exponents and mantissas
 
 def mantissas(x, e):
-    return V.rnd_any(np.asarray(x, dtype=np.int64), e)
+    """rnd(x, e), e a scalar or one exponent per subcarrier (the first axis)."""
+    x = np.asarray(x, dtype=np.int64)
+    e = np.asarray(e, dtype=np.int64)
+    if e.ndim:
+        e = e.reshape(e.shape + (1,) * (x.ndim - e.ndim))
+    return V.rnd_any(x, e)
 
 
 def fits(x, e):
     m = mantissas(x, e)
     return bool(np.all((m >= -(1 << (MANT_W - 1))) & (m < (1 << (MANT_W - 1)))))
+
+
+def check_exponent(e):
+    top = int(np.max(e)) if np.size(e) else 0
+    if top > EXP_MAX:
+        raise tlm.CaseError("frame exponent {} above {}".format(top, EXP_MAX))
 
 
 def frame_exponent(parts, extra=0):
@@ -71,8 +91,41 @@ def frame_exponent(parts, extra=0):
     while not all(fits(p, e) for p in parts):
         e += 1
     e += extra
-    if e > EXP_MAX:
-        raise tlm.CaseError("frame exponent {} above {}".format(e, EXP_MAX))
+    check_exponent(e)
+    return e
+
+
+def g_fit(diag, off_re, off_im, e):
+    """Subcarriers whose rounded diagonals fit 17 unsigned bits and off-diagonal parts 18 signed bits."""
+    d = mantissas(diag, e)
+    ok = np.all((d >= 0) & (d < (1 << G_DIAG_W)), axis=1)
+    for part in (off_re, off_im):
+        m = mantissas(part, e)
+        ok &= np.all((m >= -(1 << (G_OFF_W - 1))) & (m < (1 << (G_OFF_W - 1))), axis=1)
+    return ok
+
+
+def g_exponents(ent_re, ent_im, extra=0):
+    """Smallest e_r(k) per subcarrier at which the G entries fit their fields, plus extra.
+
+    extra is a scalar or one addition per subcarrier. The bitlen estimate is
+    one low at most, so we step up where rnd carries.
+    """
+    ent_re = np.asarray(ent_re, dtype=np.int64)
+    ent_im = np.asarray(ent_im, dtype=np.int64)
+    diag, off_re, off_im = ent_re[:, :8], ent_re[:, 8:], ent_im[:, 8:]
+    if np.any(diag < 0):
+        raise tlm.CaseError("negative partial G diagonal")
+    top_d = np.max(diag, axis=1)
+    top_o = np.max(np.maximum(np.abs(off_re), np.abs(off_im)), axis=1)
+    e = np.maximum(0, np.maximum(V.bitlen(top_d) - G_DIAG_W, V.bitlen(top_o) - G_OFF_W))
+    while True:
+        ok = g_fit(diag, off_re, off_im, e)
+        if np.all(ok):
+            break
+        e = np.where(ok, e, e + 1)
+    e = e + np.asarray(extra, dtype=np.int64)
+    check_exponent(e)
     return e
 
 
@@ -107,9 +160,59 @@ def unpack_pairs(words, per_k):
     return re, im
 
 
+def g_fields():
+    """(first bit, width, signed) of the G word's fields: exponent, 8 diagonals, then re and im of 28 off-diagonals."""
+    fields = [(0, G_EXP_W, False)]
+    fields += [(G_DIAG_LSB + G_DIAG_W * u, G_DIAG_W, False) for u in range(8)]
+    for o in range(A.NOFF):
+        fields += [(G_OFF_LSB + 2 * G_OFF_W * o, G_OFF_W, True),
+                   (G_OFF_LSB + 2 * G_OFF_W * o + G_OFF_W, G_OFF_W, True)]
+    return fields
+
+
+G_FIELDS = g_fields()
+
+
+def pack_g(e, m_re, m_im):
+    """The 18 beats of each subcarrier's word from its exponent and mantissas."""
+    m_re = np.asarray(m_re, dtype=np.int64)
+    m_im = np.asarray(m_im, dtype=np.int64)
+    n = m_re.shape[0]
+    values = [np.asarray(e, dtype=np.int64) + np.zeros(n, dtype=np.int64)]
+    values += [m_re[:, u] for u in range(8)]
+    for o in range(A.NOFF):
+        values += [m_re[:, 8 + o], m_im[:, 8 + o]]
+    bits = np.zeros((n, G_WORD_W), dtype=np.uint8)
+    for (lsb, width, _), v in zip(G_FIELDS, values):
+        shifts = np.arange(width, dtype=np.int64)
+        bits[:, lsb:lsb + width] = (v[:, None] >> shifts[None, :]) & 1
+    words = np.packbits(bits, axis=1, bitorder="little").reshape(-1).view("<u8")
+    return [int(w) for w in words]
+
+
+def unpack_g(words):
+    """Exponents [N] and mantissas [N, 36] of a G payload, as the combiner reads them."""
+    w = np.array([int(x) for x in words], dtype="<u8").reshape(-1, G_BEATS_PER_K)
+    bits = np.unpackbits(w.view(np.uint8), axis=1, bitorder="little").astype(np.int64)
+    values = []
+    for lsb, width, signed in G_FIELDS:
+        v = np.sum(bits[:, lsb:lsb + width] << np.arange(width, dtype=np.int64)[None, :], axis=1)
+        if signed:
+            v = np.where(v >= 1 << (width - 1), v - (1 << width), v)
+        values.append(v)
+    e = values[0]
+    diag = np.stack(values[1:9], axis=1)
+    off_re = np.stack(values[9::2], axis=1)
+    off_im = np.stack(values[10::2], axis=1)
+    m_re = np.concatenate([diag, off_re], axis=1)
+    m_im = np.concatenate([np.zeros_like(diag), off_im], axis=1)
+    return m_re, m_im, e
+
+
 def g_frame(ent_re, ent_im, tag, extra=0):
-    e = frame_exponent([ent_re, ent_im], extra)
-    return [header(KIND_G, tag, 0, e)] + pack_pairs(mantissas(ent_re, e), mantissas(ent_im, e)), e
+    """Header and payload of a G frame, and the exponent of each subcarrier."""
+    e = g_exponents(ent_re, ent_im, extra)
+    return [header(KIND_G, tag, 0, 0)] + pack_g(e, mantissas(ent_re, e), mantissas(ent_im, e)), e
 
 
 def z_frame(z_re, z_im, tag, blk, extra=0):
@@ -121,24 +224,40 @@ def payload_beats(kind, n):
     return (G_BEATS_PER_K if kind == KIND_G else Z_BEATS_PER_K) * n
 
 
+def received(kind, words):
+    """Mantissas and exponent of a frame's payload: per subcarrier for G, the header's for z."""
+    if kind == KIND_G:
+        return unpack_g(words[1:])
+    m_re, m_im = unpack_pairs(words[1:], 8)
+    return m_re, m_im, split_header(words[0])["exp"]
+
+
 # Combiner
 
 def combine(frames):
     """Sum four units' mantissas at the largest exponent.
 
-    frames is a list of (m_re, m_im, e_r). Returns the sums and the common
-    exponent, the value being sum * 2^e.
+    frames is a list of (m_re, m_im, e_r), e_r a scalar (z) or one exponent
+    per subcarrier (G). Returns the sums and the common exponent, a scalar or
+    per subcarrier, the value being sum * 2^e.
     """
-    top = max(e for _, _, e in frames)
+    top = np.max(np.stack([np.asarray(e, dtype=np.int64) for _, _, e in frames]), axis=0)
     s_re = sum(mantissas(m_re, top - e) for m_re, _, e in frames)
     s_im = sum(mantissas(m_im, top - e) for _, m_im, e in frames)
     return s_re, s_im, top
 
 
 def normalize_g(c_re, c_im, e, mask):
-    """Block exponent and G mantissas of a combined G frame, as the central build's normalize step."""
-    g_re = np.asarray(c_re, dtype=np.int64) << e
-    g_im = np.asarray(c_im, dtype=np.int64) << e
+    """Block exponent and G mantissas of a combined G frame, as the central build's normalize step.
+
+    e is the combined exponent, one for the frame or one per subcarrier.
+    """
+    c_re = np.asarray(c_re, dtype=np.int64)
+    c_im = np.asarray(c_im, dtype=np.int64)
+    e = np.asarray(e, dtype=np.int64)
+    shift = e[:, None] if e.ndim else e
+    g_re = c_re << shift
+    g_im = c_im << shift
     act = np.array([(mask >> u) & 1 for u in range(8)], dtype=bool)
     diag = g_re[:, :8]
     top = np.max(np.where(act[None, :], diag, 0), axis=1)
@@ -163,6 +282,7 @@ class Frame:
     def __init__(self, unit, index, words):
         self.unit = unit
         self.index = index
+        self.words = words
         self.head = split_header(words[0])
         self.payload = words[1:]
 
@@ -292,11 +412,7 @@ def run(pushes, streams, late=()):
                 erased_blocks.add((si, blk))
             continue
 
-        parts = []
-        per_k = G_ENTRIES if kind == KIND_G else 8
-        for r in range(NRU):
-            m_re, m_im = unpack_pairs(here[r].payload, per_k)
-            parts.append((m_re, m_im, here[r].head["exp"]))
+        parts = [received(kind, here[r].words) for r in range(NRU)]
         c_re, c_im, e = combine(parts)
         if kind == KIND_G:
             gram[si] = normalize_g(c_re, c_im, e, desc.mask)

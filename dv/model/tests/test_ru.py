@@ -1,0 +1,238 @@
+"""Radio-unit frames, the combiner and the distributed cases."""
+
+import glob
+import json
+import os
+import sys
+
+import numpy as np
+import pytest
+
+from bzmodel import arith as A
+from bzmodel import ru
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+import gen_ru  # noqa: E402
+
+DIST_CASES = sorted(glob.glob(os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "dist_*.json")))
+
+
+def _random_g_mantissas(rng, n):
+    e = rng.integers(0, 32, n)
+    m_re = np.concatenate([rng.integers(0, 1 << 17, (n, 8)), rng.integers(-(1 << 17), 1 << 17, (n, 28))], axis=1)
+    m_im = np.concatenate([np.zeros((n, 8), dtype=np.int64), rng.integers(-(1 << 17), 1 << 17, (n, 28))], axis=1)
+    return e, m_re, m_im
+
+
+def _word(words, k):
+    return sum(int(w) << (64 * j) for j, w in enumerate(words[18 * k:18 * (k + 1)]))
+
+
+def _bits(value, high, low):
+    return (value >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def _signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def test_g_word_layout():
+    rng = np.random.default_rng(1)
+    n = 12
+    e, m_re, m_im = _random_g_mantissas(rng, n)
+    m_re[0, :8] = (1 << 17) - 1
+    m_re[1, 8:] = -(1 << 17)
+    m_im[2, 8:] = (1 << 17) - 1
+    words = ru.pack_g(e, m_re, m_im)
+    assert len(words) == 18 * n
+    assert all(0 <= w < 1 << 64 for w in words)
+    for k in range(n):
+        w = _word(words, k)
+        assert w >> 1152 == 0
+        assert _bits(w, 4, 0) == e[k]
+        assert _bits(w, 7, 5) == 0
+        for u in range(8):
+            assert _bits(w, 17 * u + 24, 17 * u + 8) == m_re[k, u]
+        for o in range(28):
+            assert _signed(_bits(w, 36 * o + 161, 36 * o + 144), 18) == m_re[k, 8 + o]
+            assert _signed(_bits(w, 36 * o + 179, 36 * o + 162), 18) == m_im[k, 8 + o]
+    got_re, got_im, got_e = ru.unpack_g(words)
+    assert np.array_equal(got_re, m_re) and np.array_equal(got_im, m_im) and np.array_equal(got_e, e)
+
+
+def test_g_word_ignores_spare_bits():
+    rng = np.random.default_rng(2)
+    e, m_re, m_im = _random_g_mantissas(rng, 4)
+    words = ru.pack_g(e, m_re, m_im)
+    for k in range(4):
+        words[18 * k] |= 0xE0
+    got_re, got_im, got_e = ru.unpack_g(words)
+    assert np.array_equal(got_re, m_re) and np.array_equal(got_im, m_im) and np.array_equal(got_e, e)
+
+
+def _fits_at(d, o_re, o_im, e):
+    ok = all(0 <= A.rnd(int(x), e) < 1 << 17 for x in d)
+    return ok and all(-(1 << 17) <= A.rnd(int(x), e) < 1 << 17 for x in list(o_re) + list(o_im))
+
+
+def test_g_exponent_is_smallest_per_subcarrier():
+    rng = np.random.default_rng(3)
+    n = 40
+    scale = rng.integers(0, 40, n)
+    diag = (rng.integers(0, 1 << 12, (n, 8)) << scale[:, None]) >> 6
+    off_re = ((rng.integers(-(1 << 11), 1 << 11, (n, 28)) << scale[:, None]) >> 6)
+    off_im = ((rng.integers(-(1 << 11), 1 << 11, (n, 28)) << scale[:, None]) >> 6)
+    # rounding carries out of the field, an off-diagonal at the negative end,
+    # an off-diagonal larger than every diagonal and an all-zero subcarrier
+    diag[:4], off_re[:4], off_im[:4] = 0, 0, 0
+    diag[0, 3] = (1 << 18) - 1
+    off_re[1, 5] = -(1 << 20)
+    diag[2] = 5
+    off_im[2, 7] = (1 << 21) - 3
+    ent_re = np.concatenate([diag, off_re], axis=1)
+    ent_im = np.concatenate([np.zeros_like(diag), off_im], axis=1)
+    e = ru.g_exponents(ent_re, ent_im)
+    for k in range(n):
+        assert _fits_at(diag[k], off_re[k], off_im[k], int(e[k]))
+        if e[k] > 0:
+            assert not _fits_at(diag[k], off_re[k], off_im[k], int(e[k]) - 1)
+    assert list(e[:4]) == [2, 3, 5, 0]
+    assert len(set(int(x) for x in e)) > 10
+
+
+def test_g_exponent_above_field():
+    ent_re = np.zeros((2, 36), dtype=np.int64)
+    ent_re[1, 0] = 1 << 49
+    with pytest.raises(ru.tlm.CaseError):
+        ru.g_exponents(ent_re, np.zeros_like(ent_re))
+
+
+def test_combine_aligns_each_subcarrier():
+    rng = np.random.default_rng(4)
+    n = 16
+    frames = []
+    for _ in range(ru.NRU):
+        e, m_re, m_im = _random_g_mantissas(rng, n)
+        frames.append((m_re, m_im, rng.integers(0, 8, n) + e % 4))
+    c_re, c_im, top = ru.combine(frames)
+    for k in range(n):
+        big = max(int(f[2][k]) for f in frames)
+        assert top[k] == big
+        for i in range(36):
+            assert c_re[k, i] == sum(A.rnd(int(f[0][k, i]), big - int(f[2][k])) for f in frames)
+            assert c_im[k, i] == sum(A.rnd(int(f[1][k, i]), big - int(f[2][k])) for f in frames)
+
+
+def _faded_channel(rng, n, fade_db):
+    h = (rng.normal(size=(n, 64, 8)) + 1j * rng.normal(size=(n, 64, 8))) * 500
+    h[:, :, 7] *= 0.1
+    h[n // 2] *= 10 ** (-fade_db / 20)
+    return np.round(h.real).astype(np.int64), np.round(h.imag).astype(np.int64)
+
+
+def test_faded_subcarrier_keeps_its_precision():
+    # A user 20 dB down on a subcarrier faded by 30 dB must keep the precision
+    # of that subcarrier's own largest entry
+    rng = np.random.default_rng(5)
+    n = 8
+    h_re, h_im = _faded_channel(rng, n, 30)
+    frames = []
+    exact_re = 0
+    exact_im = 0
+    for r in range(ru.NRU):
+        ent_re, ent_im = ru.partial_gram(h_re, h_im, r)
+        exact_re, exact_im = exact_re + ent_re, exact_im + ent_im
+        words, _ = ru.g_frame(ent_re, ent_im, 0)
+        assert len(words) == 1 + 18 * n
+        assert ru.split_header(words[0]) == dict(kind=ru.KIND_G, tag=0, blk=0, exp=0, zero=0)
+        frames.append(ru.received(ru.KIND_G, words))
+    c_re, c_im, e = ru.combine(frames)
+    got_re = c_re << e[:, None]
+    got_im = c_im << e[:, None]
+    for k in range(n):
+        top = np.max(exact_re[k, :8])
+        assert np.max(np.abs(got_re[k] - exact_re[k])) <= top * 2.0 ** -13
+        assert np.max(np.abs(got_im[k] - exact_im[k])) <= top * 2.0 ** -13
+        assert abs(got_re[k, 7] - exact_re[k, 7]) <= exact_re[k, 7] * 2.0 ** -6
+    assert e[n // 2] <= np.min(np.delete(e, n // 2)) - 6
+
+
+def _streams(words_per_unit):
+    streams = []
+    for frames in words_per_unit:
+        beats = []
+        for words in frames:
+            beats.extend((int(i == len(words) - 1), w) for i, w in enumerate(words))
+        streams.append(beats)
+    return streams
+
+
+def _one_slot(seed, n=64, blocks=2):
+    case = dict(seed=seed, defaults=dict(n=n, cp=n // 8, passes=2, blocks=blocks, mask=255, mod=1, snr_db=10),
+                slots=[{}], ru=dict(gap_pct=0))
+    slots, data, pushes, units, streams, res, opts = gen_ru.build(case)
+    return pushes, [[f.words for f in frames] for frames in units], res
+
+
+def test_g_header_exponent_not_used():
+    pushes, frames, res = _one_slot(6)
+    frames[2][0][0] |= 9 << 16
+    again = ru.run(pushes, _streams(frames))
+    assert again.llr == res.llr and again.counters == res.counters
+
+
+def test_g_frame_length_is_checked():
+    pushes, frames, res = _one_slot(7)
+    for cut in (1, 18):
+        short = [list(map(list, f)) for f in frames]
+        del short[1][0][-1 - cut:-1]
+        out = ru.run(pushes, _streams(short))
+        assert out.counters["RU_FRAME1"] == 1
+        assert all(b["erased"] for b in out.blocks)
+        assert sum(out.counters["RU_LATE%d" % r] for r in range(ru.NRU)) == 0
+
+
+def test_every_unit_misses_the_first_frame():
+    # Units 0 to 2 begin with later frames, unit 3 only in the third slot
+    case = dict(seed=8, defaults=dict(n=64, cp=8, passes=1, blocks=2, mask=255, mod=0, snr_db=10),
+                slots=[{}, {}, {}], ru=dict(gap_pct=0),
+                ru_faults=[dict(unit=0, slot=0, frame="g", kind="omit"),
+                           dict(unit=1, slot=0, frame="g", kind="omit"),
+                           dict(unit=1, slot=0, frame=0, kind="omit"),
+                           dict(unit=2, slot=0, kind="omit_slot"),
+                           dict(unit=3, slot=0, kind="omit_slot"),
+                           dict(unit=3, slot=1, kind="omit_slot")])
+    _, _, _, units, _, res, _ = gen_ru.build(case)
+    assert [res.counters["RU_LATE%d" % r] for r in range(ru.NRU)] == [1, 2, 3, 6]
+    assert [res.counters["RU_FRAME%d" % r] for r in range(ru.NRU)] == [0, 0, 0, 0]
+    assert [b["erased"] for b in res.blocks] == [True, True, True, True, False, False]
+    assert len(res.status) == 2
+    # Unit 3 comes back once the second slot has surely timed out, and the
+    # others' first frame of the third slot waits for it
+    gate = units[3][0].gate
+    assert units[3][0].key == ("g", 2, 0) and gate[1] == ("z", 1, 1) and gate[3] == 4 * 600
+    for r in range(3):
+        nxt = next(f for f in units[r] if f.key == ("g", 2, 0))
+        assert nxt.gate[:2] == (3, ("g", 2, 0))
+
+
+@pytest.mark.parametrize("path", DIST_CASES, ids=lambda p: os.path.splitext(os.path.basename(p))[0])
+def test_dist_case_files_reproduce(path, tmp_path):
+    with open(path) as f:
+        case = json.load(f)
+    case["_path"] = path
+    slots, data, pushes, units, streams, res, opts = gen_ru.build(case)
+    gen_ru.write(str(tmp_path), slots, pushes, units, streams, res, opts, case)
+    read = []
+    for r in range(ru.NRU):
+        with open(tmp_path / ("ru%d.txt" % r)) as f:
+            read.append([(int(last), int(data, 16)) for last, data in (line.split() for line in f)])
+    again = ru.run(pushes, read, {(r, j) for r in range(ru.NRU) for j, fr in enumerate(units[r]) if fr.late})
+    assert again.llr == res.llr and again.counters == res.counters
+    with open(tmp_path / "llr.txt") as f:
+        assert len(f.readlines()) == len(res.llr)
+    for r in range(ru.NRU):
+        for frame in units[r]:
+            head = ru.split_header(frame.words[0])
+            if frame.key[0] == "g" and head["kind"] == ru.KIND_G:
+                assert head["exp"] == 0
