@@ -27,16 +27,7 @@ $(DIST_PERF_BUILD)/%.log: dist-force | $(foreach run,$(DIST_PERF_RUNS),$(DIST_PE
 	  +case_dir=$(DIST_PERF_BUILD)/cases/$$name +case=$$name +ru_pace=$(call dist_perf_pace,$*) \
 	  $(DIST_PERF_ARGS)) > $@ 2>&1 || true
 
+# Every run is judged on its own figures, so a missing or unparsed line fails
 measure-perf-dist: $(DIST_PERF_LOGS)
-	@printf "%-24s %5s %6s %6s %9s %9s %9s %8s %8s %s\n" run N passes blocks ru-stall mean-lat max-lat busy fifo result
-	@status=0; for run in $(DIST_PERF_RUNS); do \
-	  name=$${run%%@*}; log=$(DIST_PERF_BUILD)/$$run.log; meta=$(DIST_PERF_BUILD)/cases/$$name/meta.json; \
-	  if grep -q "case $$name: PASSED" $$log; then res=PASSED; else res=FAILED; status=1; fi; \
-	  n=$$($(PYTHON) -c "import json; m=json.load(open('$$meta')); s=m['slots'][0]; print(s['n'], s['passes'], m['blocks'])" 2>/dev/null || echo "- - -"); \
-	  stall=$$(sed -n '/^\[meas\]/s/.*radio-unit backpressure \([0-9]*\) cycles.*/\1/p' $$log); \
-	  mean=$$(sed -n 's/.*block latency over.*mean \([0-9]*\),.*/\1/p' $$log); \
-	  lat=$$(sed -n 's/.*block latency over.*max \([0-9]*\).*/\1/p' $$log); \
-	  busy=$$(sed -n 's/.*solver busy \([0-9.]*%\).*/\1/p' $$log); \
-	  fifo=$$(sed -n 's/.*LLR FIFO \([0-9]*\) cycles.*/\1/p' $$log); \
-	  set -- $$n; printf "%-24s %5s %6s %6s %9s %9s %9s %8s %8s %s\n" $$run $$1 $$2 $$3 "$${stall:--}" "$${mean:--}" "$${lat:--}" "$${busy:--}" "$${fifo:--}" $$res; \
-	done; exit $$status
+	@$(PYTHON) dv/tb_dist/perf_judge.py $(foreach run,$(DIST_PERF_RUNS),\
+	  $(run)=$(DIST_PERF_BUILD)/$(run).log=$(DIST_PERF_BUILD)/cases/$(call dist_perf_case,$(run))/meta.json)
