@@ -17,7 +17,8 @@ Testbenches
 Testbench           Target                 Checks
 =================== ====================== ===============================================
 model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H error
-                                           bound, rho range, case generation
+                                           bound, rho range, radio-unit frames and
+                                           combiner, case generation
 ``dv/unit/solver``  ``make test-solver``   solver and reciprocal against scipy.linalg
                                            and the model, pivot floor
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
@@ -47,7 +48,10 @@ per-user modulations and partial masks          ``mixed``, ``mod_n256``
 two to four passes                              ``multipass``, ``weak_user``, ``mask_zero``,
                                                 ``throughput``
 full load, no input backpressure, latency       ``throughput`` (``ready`` sink, spread antenna
-                                                blocks, 12,000-cycle latency limit)
+                                                blocks, 12,000-cycle latency limit), and
+                                                ``dist_paced`` of ``make measure-perf-dist``
+                                                (radio units paced at the block period, slots
+                                                of 4, 5 and 14 blocks)
 slot switches changing N, modulations, mask     ``slot_switch``, ``mod_n64``, ``err_chn_ahead``
 and passes while blocks iterate
 status registers, gamma and rho per user        every case (read after each block)
@@ -73,6 +77,11 @@ iterate
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
+every unit missing the first frame while one    ``dist_skip_first``
+unit has sent nothing since reset
+partial G with one exponent per subcarrier,     model tests, ``dist_skew`` (random exponent
+faded subcarriers, exponents differing between  additions per subcarrier), ``dist_exp_clamp``
+units
 radio unit stopping inside a frame              ``dist_stall``
 late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``,
                                                 ``dist_near_late``
