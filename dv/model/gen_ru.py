@@ -201,7 +201,7 @@ def build(case):
             for r in range(ru.NRU):
                 extra = int(opts["exp_extra"][r])
                 if opts["exp_extra_random"]:
-                    extra += int(rng.integers(0, opts["exp_extra_random"] + 1))
+                    extra = extra + rng.integers(0, opts["exp_extra_random"] + 1, slot["n"])
                 z_re, z_im = ru.partial_mf(data[i].h_re, data[i].h_im, blk["y_re"], blk["y_im"], r)
                 z_re, z_im = z_re << opts["value_shift"][r], z_im << opts["value_shift"][r]
                 words, e = ru.z_frame(z_re, z_im, tag, b, extra)
@@ -247,7 +247,7 @@ def ru_span(units, opts):
 
 
 def exponent_range(exponent):
-    """A z frame's exponent, or the lowest and highest of a G frame's."""
+    """The lowest and highest exponent of a frame's subcarriers."""
     if np.ndim(exponent):
         return [int(np.min(exponent)), int(np.max(exponent))]
     return int(exponent)

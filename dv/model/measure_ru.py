@@ -56,7 +56,7 @@ def combined(desc, g_frames, z_frames, exponents):
     z_re, z_im = [], []
     for frames in z_frames:
         z_parts = [ru.received(ru.KIND_Z, words) for words in frames]
-        exponents.note("z frame", [e for _, _, e in z_parts])
+        exponents.note("z subcarrier", [e for _, _, e in z_parts])
         c_re, c_im, e = ru.combine(z_parts)
         re, im = ru.scale_z(c_re, c_im, e, gram["s"])
         z_re.append(re)

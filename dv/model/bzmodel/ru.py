@@ -10,20 +10,18 @@ NRU = 4
 ANT_PER_RU = 16
 KIND_G = 0
 KIND_Z = 1
-MANT_W = 16
+EXP_W = 5
 EXP_MAX = 31
 
-# G word of one subcarrier: exponent, then the diagonals and the off-diagonal
-# parts, each at its own width
-G_EXP_W = 5
+# Word of one subcarrier in a frame: the exponent in bits 4:0, then the
+# entries from bit 8 on. G has the diagonals and the off-diagonal parts, z the
+# real and imaginary part of each user.
+MANT_LSB = 8
 G_DIAG_W = 17
 G_OFF_W = 18
-G_DIAG_LSB = 8
-G_OFF_LSB = G_DIAG_LSB + 8 * G_DIAG_W
-G_ENTRIES = 8 + A.NOFF
+Z_PART_W = 18
 G_BEATS_PER_K = 18
-G_WORD_W = 64 * G_BEATS_PER_K
-Z_BEATS_PER_K = 4
+Z_BEATS_PER_K = 5
 
 OFF_U = np.array([u for u, _ in A.OFF_PAIRS])
 OFF_V = np.array([v for _, v in A.OFF_PAIRS])
@@ -69,69 +67,58 @@ def mantissas(x, e):
     return V.rnd_any(x, e)
 
 
-def fits(x, e):
-    m = mantissas(x, e)
-    return bool(np.all((m >= -(1 << (MANT_W - 1))) & (m < (1 << (MANT_W - 1)))))
-
-
-def check_exponent(e):
-    top = int(np.max(e)) if np.size(e) else 0
-    if top > EXP_MAX:
-        raise tlm.CaseError("frame exponent {} above {}".format(top, EXP_MAX))
-
-
-def frame_exponent(parts, extra=0):
-    """Smallest e_r at which every rounded part of the frame fits in 16 bits, plus extra.
-
-    We start one below the bitlen estimate, because -2^15 still fits, and
-    step up, because rnd can carry a value up to 2^15.
-    """
-    top = max(int(np.max(np.abs(p))) if np.size(p) else 0 for p in parts)
-    e = max(0, A.bitlen(top) - MANT_W)
-    while not all(fits(p, e) for p in parts):
-        e += 1
-    e += extra
-    check_exponent(e)
-    return e
-
-
-def g_fit(diag, off_re, off_im, e):
-    """Subcarriers whose rounded diagonals fit 17 unsigned bits and off-diagonal parts 18 signed bits."""
-    d = mantissas(diag, e)
-    ok = np.all((d >= 0) & (d < (1 << G_DIAG_W)), axis=1)
-    for part in (off_re, off_im):
-        m = mantissas(part, e)
-        ok &= np.all((m >= -(1 << (G_OFF_W - 1))) & (m < (1 << (G_OFF_W - 1))), axis=1)
+def fit(parts, e):
+    """Subcarriers whose rounded parts all fit, parts being (values [N, V], width, signed)."""
+    ok = np.ones(np.shape(parts[0][0])[0], dtype=bool)
+    for x, width, signed in parts:
+        m = mantissas(x, e)
+        low, high = (-(1 << (width - 1)), 1 << (width - 1)) if signed else (0, 1 << width)
+        ok &= np.all((m >= low) & (m < high), axis=1)
     return ok
 
 
-def g_exponents(ent_re, ent_im, extra=0):
-    """Smallest e_r(k) per subcarrier at which the G entries fit their fields, plus extra.
+def exponents(parts, extra=0):
+    """Smallest exponent per subcarrier at which every rounded part fits its field, plus extra.
 
-    extra is a scalar or one addition per subcarrier. The bitlen estimate is
-    one low at most, so we step up where rnd carries.
+    We start from the bitlen estimate, which can be low by one for a signed
+    field and where rnd carries out of the field, and step up. extra is a
+    scalar or one addition per subcarrier.
     """
-    ent_re = np.asarray(ent_re, dtype=np.int64)
-    ent_im = np.asarray(ent_im, dtype=np.int64)
-    diag, off_re, off_im = ent_re[:, :8], ent_re[:, 8:], ent_im[:, 8:]
-    if np.any(diag < 0):
-        raise tlm.CaseError("negative partial G diagonal")
-    top_d = np.max(diag, axis=1)
-    top_o = np.max(np.maximum(np.abs(off_re), np.abs(off_im)), axis=1)
-    e = np.maximum(0, np.maximum(V.bitlen(top_d) - G_DIAG_W, V.bitlen(top_o) - G_OFF_W))
+    e = 0
+    for x, width, _ in parts:
+        top = np.max(np.abs(np.asarray(x, dtype=np.int64)), axis=1)
+        e = np.maximum(e, V.bitlen(top) - width)
+    e = np.maximum(e, 0)
     while True:
-        ok = g_fit(diag, off_re, off_im, e)
+        ok = fit(parts, e)
         if np.all(ok):
             break
         e = np.where(ok, e, e + 1)
     e = e + np.asarray(extra, dtype=np.int64)
-    check_exponent(e)
+    if np.size(e) and int(np.max(e)) > EXP_MAX:
+        raise tlm.CaseError("frame exponent {} above {}".format(int(np.max(e)), EXP_MAX))
     return e
+
+
+def g_parts(ent_re, ent_im):
+    ent_re = np.asarray(ent_re, dtype=np.int64)
+    ent_im = np.asarray(ent_im, dtype=np.int64)
+    if np.any(ent_re[:, :8] < 0):
+        raise tlm.CaseError("negative partial G diagonal")
+    return [(ent_re[:, :8], G_DIAG_W, False), (ent_re[:, 8:], G_OFF_W, True), (ent_im[:, 8:], G_OFF_W, True)]
+
+
+def g_exponents(ent_re, ent_im, extra=0):
+    return exponents(g_parts(ent_re, ent_im), extra)
+
+
+def z_exponents(z_re, z_im, extra=0):
+    return exponents([(z_re, Z_PART_W, True), (z_im, Z_PART_W, True)], extra)
 
 
 # Frame words
 
-def header(kind, tag, blk, exponent):
+def header(kind, tag, blk, exponent=0):
     return (kind & 3) | ((tag & 0xF) << 4) | ((blk & 0xF) << 8) | ((exponent & 0x1F) << 16)
 
 
@@ -140,96 +127,96 @@ def split_header(word):
                 zero=word >> 21)
 
 
-def pack_pairs(m_re, m_im):
-    """Payload beats from mantissas [N, V] (V even), two complex values per beat."""
-    re = np.asarray(m_re, dtype=np.int64).reshape(-1, 2) & 0xFFFF
-    im = np.asarray(m_im, dtype=np.int64).reshape(-1, 2) & 0xFFFF
-    words = re[:, 0] | (im[:, 0] << 16) | (re[:, 1] << 32) | (im[:, 1] << 48)
-    return [int(w) for w in words.astype(np.uint64)]
+def word_fields(kind):
+    """(first bit, width, signed) of each field of a subcarrier's word, the exponent first.
 
-
-def unpack_pairs(words, per_k):
-    w = np.array(words, dtype=np.uint64).astype(np.int64) if len(words) else np.zeros(0, dtype=np.int64)
-
-    def field(shift):
-        x = (w >> shift) & 0xFFFF
-        return np.where(x >= 0x8000, x - 0x10000, x)
-
-    re = np.stack([field(0), field(32)], axis=1).reshape(-1, per_k)
-    im = np.stack([field(16), field(48)], axis=1).reshape(-1, per_k)
-    return re, im
-
-
-def g_fields():
-    """(first bit, width, signed) of the G word's fields: exponent, 8 diagonals, then re and im of 28 off-diagonals."""
-    fields = [(0, G_EXP_W, False)]
-    fields += [(G_DIAG_LSB + G_DIAG_W * u, G_DIAG_W, False) for u in range(8)]
-    for o in range(A.NOFF):
-        fields += [(G_OFF_LSB + 2 * G_OFF_W * o, G_OFF_W, True),
-                   (G_OFF_LSB + 2 * G_OFF_W * o + G_OFF_W, G_OFF_W, True)]
+    G: eight diagonals, then real and imaginary part of the 28 off-diagonals.
+    z: real and imaginary part of the eight users.
+    """
+    fields = [(0, EXP_W, False)]
+    if kind == KIND_G:
+        fields += [(MANT_LSB + G_DIAG_W * u, G_DIAG_W, False) for u in range(8)]
+        base = MANT_LSB + 8 * G_DIAG_W
+        for o in range(A.NOFF):
+            fields += [(base + 2 * G_OFF_W * o, G_OFF_W, True), (base + 2 * G_OFF_W * o + G_OFF_W, G_OFF_W, True)]
+    else:
+        for u in range(8):
+            fields += [(MANT_LSB + 2 * Z_PART_W * u, Z_PART_W, True),
+                       (MANT_LSB + 2 * Z_PART_W * u + Z_PART_W, Z_PART_W, True)]
     return fields
 
 
-G_FIELDS = g_fields()
+FIELDS = {KIND_G: word_fields(KIND_G), KIND_Z: word_fields(KIND_Z)}
+BEATS_PER_K = {KIND_G: G_BEATS_PER_K, KIND_Z: Z_BEATS_PER_K}
 
 
-def pack_g(e, m_re, m_im):
-    """The 18 beats of each subcarrier's word from its exponent and mantissas."""
+def field_values(kind, m_re, m_im):
+    """Mantissas [N, V] in the order of the word's fields, without the exponent."""
+    if kind == KIND_G:
+        values = [m_re[:, u] for u in range(8)]
+        for o in range(A.NOFF):
+            values += [m_re[:, 8 + o], m_im[:, 8 + o]]
+        return values
+    values = []
+    for u in range(8):
+        values += [m_re[:, u], m_im[:, u]]
+    return values
+
+
+def pack_words(kind, e, m_re, m_im):
+    """Payload beats of a frame from its exponents [N] and mantissas [N, V]."""
     m_re = np.asarray(m_re, dtype=np.int64)
     m_im = np.asarray(m_im, dtype=np.int64)
     n = m_re.shape[0]
-    values = [np.asarray(e, dtype=np.int64) + np.zeros(n, dtype=np.int64)]
-    values += [m_re[:, u] for u in range(8)]
-    for o in range(A.NOFF):
-        values += [m_re[:, 8 + o], m_im[:, 8 + o]]
-    bits = np.zeros((n, G_WORD_W), dtype=np.uint8)
-    for (lsb, width, _), v in zip(G_FIELDS, values):
+    values = [np.asarray(e, dtype=np.int64) + np.zeros(n, dtype=np.int64)] + field_values(kind, m_re, m_im)
+    bits = np.zeros((n, 64 * BEATS_PER_K[kind]), dtype=np.uint8)
+    for (lsb, width, _), v in zip(FIELDS[kind], values):
         shifts = np.arange(width, dtype=np.int64)
         bits[:, lsb:lsb + width] = (v[:, None] >> shifts[None, :]) & 1
     words = np.packbits(bits, axis=1, bitorder="little").reshape(-1).view("<u8")
     return [int(w) for w in words]
 
 
-def unpack_g(words):
-    """Exponents [N] and mantissas [N, 36] of a G payload, as the combiner reads them."""
-    w = np.array([int(x) for x in words], dtype="<u8").reshape(-1, G_BEATS_PER_K)
+def unpack_words(kind, words):
+    """Mantissas [N, V] and exponents [N] of a payload, as the combiner reads them."""
+    w = np.array([int(x) for x in words], dtype="<u8").reshape(-1, BEATS_PER_K[kind])
     bits = np.unpackbits(w.view(np.uint8), axis=1, bitorder="little").astype(np.int64)
     values = []
-    for lsb, width, signed in G_FIELDS:
+    for lsb, width, signed in FIELDS[kind]:
         v = np.sum(bits[:, lsb:lsb + width] << np.arange(width, dtype=np.int64)[None, :], axis=1)
         if signed:
             v = np.where(v >= 1 << (width - 1), v - (1 << width), v)
         values.append(v)
     e = values[0]
-    diag = np.stack(values[1:9], axis=1)
-    off_re = np.stack(values[9::2], axis=1)
-    off_im = np.stack(values[10::2], axis=1)
-    m_re = np.concatenate([diag, off_re], axis=1)
-    m_im = np.concatenate([np.zeros_like(diag), off_im], axis=1)
+    if kind == KIND_G:
+        diag = np.stack(values[1:9], axis=1)
+        m_re = np.concatenate([diag, np.stack(values[9::2], axis=1)], axis=1)
+        m_im = np.concatenate([np.zeros_like(diag), np.stack(values[10::2], axis=1)], axis=1)
+    else:
+        m_re = np.stack(values[1::2], axis=1)
+        m_im = np.stack(values[2::2], axis=1)
     return m_re, m_im, e
 
 
 def g_frame(ent_re, ent_im, tag, extra=0):
     """Header and payload of a G frame, and the exponent of each subcarrier."""
     e = g_exponents(ent_re, ent_im, extra)
-    return [header(KIND_G, tag, 0, 0)] + pack_g(e, mantissas(ent_re, e), mantissas(ent_im, e)), e
+    return [header(KIND_G, tag, 0)] + pack_words(KIND_G, e, mantissas(ent_re, e), mantissas(ent_im, e)), e
 
 
 def z_frame(z_re, z_im, tag, blk, extra=0):
-    e = frame_exponent([z_re, z_im], extra)
-    return [header(KIND_Z, tag, blk, e)] + pack_pairs(mantissas(z_re, e), mantissas(z_im, e)), e
+    """Header and payload of a z frame, and the exponent of each subcarrier."""
+    e = z_exponents(z_re, z_im, extra)
+    return [header(KIND_Z, tag, blk)] + pack_words(KIND_Z, e, mantissas(z_re, e), mantissas(z_im, e)), e
 
 
 def payload_beats(kind, n):
-    return (G_BEATS_PER_K if kind == KIND_G else Z_BEATS_PER_K) * n
+    return BEATS_PER_K[kind] * n
 
 
 def received(kind, words):
-    """Mantissas and exponent of a frame's payload: per subcarrier for G, the header's for z."""
-    if kind == KIND_G:
-        return unpack_g(words[1:])
-    m_re, m_im = unpack_pairs(words[1:], 8)
-    return m_re, m_im, split_header(words[0])["exp"]
+    """Mantissas and exponents of a frame, header first, as the combiner reads them."""
+    return unpack_words(kind, words[1:])
 
 
 # Combiner
@@ -237,9 +224,9 @@ def received(kind, words):
 def combine(frames):
     """Sum four units' mantissas at the largest exponent.
 
-    frames is a list of (m_re, m_im, e_r), e_r a scalar (z) or one exponent
-    per subcarrier (G). Returns the sums and the common exponent, a scalar or
-    per subcarrier, the value being sum * 2^e.
+    frames is a list of (m_re, m_im, e_r), e_r one exponent per subcarrier.
+    Returns the sums and the common exponent of each subcarrier, the value
+    being sum * 2^e.
     """
     top = np.max(np.stack([np.asarray(e, dtype=np.int64) for _, _, e in frames]), axis=0)
     s_re = sum(mantissas(m_re, top - e) for m_re, _, e in frames)
@@ -270,9 +257,12 @@ def normalize_g(c_re, c_im, e, mask):
 
 
 def scale_z(c_re, c_im, e, s):
+    """z mantissas of a combined z frame, e one exponent per subcarrier."""
     sc = np.asarray(s, dtype=np.int64)[:, None] + A.Z_OFFSET
-    z_re = np.asarray(c_re, dtype=np.int64) << e
-    z_im = np.asarray(c_im, dtype=np.int64) << e
+    e = np.asarray(e, dtype=np.int64)
+    shift = e[:, None] if e.ndim else e
+    z_re = np.asarray(c_re, dtype=np.int64) << shift
+    z_im = np.asarray(c_im, dtype=np.int64) << shift
     return V.sat(V.rnd_any(z_re, sc), 18), V.sat(V.rnd_any(z_im, sc), 18)
 
 

@@ -43,7 +43,7 @@ def test_g_word_layout():
     m_re[0, :8] = (1 << 17) - 1
     m_re[1, 8:] = -(1 << 17)
     m_im[2, 8:] = (1 << 17) - 1
-    words = ru.pack_g(e, m_re, m_im)
+    words = ru.pack_words(ru.KIND_G, e, m_re, m_im)
     assert len(words) == 18 * n
     assert all(0 <= w < 1 << 64 for w in words)
     for k in range(n):
@@ -56,18 +56,60 @@ def test_g_word_layout():
         for o in range(28):
             assert _signed(_bits(w, 36 * o + 161, 36 * o + 144), 18) == m_re[k, 8 + o]
             assert _signed(_bits(w, 36 * o + 179, 36 * o + 162), 18) == m_im[k, 8 + o]
-    got_re, got_im, got_e = ru.unpack_g(words)
+    got_re, got_im, got_e = ru.unpack_words(ru.KIND_G, words)
     assert np.array_equal(got_re, m_re) and np.array_equal(got_im, m_im) and np.array_equal(got_e, e)
 
 
 def test_g_word_ignores_spare_bits():
     rng = np.random.default_rng(2)
     e, m_re, m_im = _random_g_mantissas(rng, 4)
-    words = ru.pack_g(e, m_re, m_im)
+    words = ru.pack_words(ru.KIND_G, e, m_re, m_im)
     for k in range(4):
         words[18 * k] |= 0xE0
-    got_re, got_im, got_e = ru.unpack_g(words)
+    got_re, got_im, got_e = ru.unpack_words(ru.KIND_G, words)
     assert np.array_equal(got_re, m_re) and np.array_equal(got_im, m_im) and np.array_equal(got_e, e)
+
+
+def test_z_word_layout():
+    rng = np.random.default_rng(9)
+    n = 12
+    e = rng.integers(0, 32, n)
+    m_re = rng.integers(-(1 << 17), 1 << 17, (n, 8))
+    m_im = rng.integers(-(1 << 17), 1 << 17, (n, 8))
+    m_re[0] = -(1 << 17)
+    m_im[1] = (1 << 17) - 1
+    words = ru.pack_words(ru.KIND_Z, e, m_re, m_im)
+    assert len(words) == 5 * n
+    for k in range(n):
+        w = sum(int(x) << (64 * j) for j, x in enumerate(words[5 * k:5 * (k + 1)]))
+        assert w >> 296 == 0
+        assert _bits(w, 4, 0) == e[k]
+        assert _bits(w, 7, 5) == 0
+        for u in range(8):
+            assert _signed(_bits(w, 36 * u + 25, 36 * u + 8), 18) == m_re[k, u]
+            assert _signed(_bits(w, 36 * u + 43, 36 * u + 26), 18) == m_im[k, u]
+    got_re, got_im, got_e = ru.unpack_words(ru.KIND_Z, words)
+    assert np.array_equal(got_re, m_re) and np.array_equal(got_im, m_im) and np.array_equal(got_e, e)
+
+
+def test_z_exponent_is_smallest_per_subcarrier():
+    rng = np.random.default_rng(10)
+    n = 40
+    scale = rng.integers(0, 40, n)
+    z_re = (rng.integers(-(1 << 11), 1 << 11, (n, 8)) << scale[:, None]) >> 4
+    z_im = (rng.integers(-(1 << 11), 1 << 11, (n, 8)) << scale[:, None]) >> 4
+    z_re[:4], z_im[:4] = 0, 0
+    z_re[0, 2] = -(1 << 18)
+    z_im[1, 5] = (1 << 19) - 1
+    z_re[2, 7] = (1 << 17) - 1
+    e = ru.z_exponents(z_re, z_im)
+    for k in range(n):
+        assert all(-(1 << 17) <= A.rnd(int(x), int(e[k])) < 1 << 17 for x in list(z_re[k]) + list(z_im[k]))
+        if e[k] > 0:
+            assert not all(-(1 << 17) <= A.rnd(int(x), int(e[k]) - 1) < 1 << 17
+                           for x in list(z_re[k]) + list(z_im[k]))
+    assert list(e[:4]) == [1, 3, 0, 0]
+    assert len(set(int(x) for x in e)) > 10
 
 
 def _fits_at(d, o_re, o_im, e):
@@ -174,11 +216,35 @@ def _one_slot(seed, n=64, blocks=2):
     return pushes, [[f.words for f in frames] for frames in units], res
 
 
-def test_g_header_exponent_not_used():
+def test_header_exponent_not_used():
     pushes, frames, res = _one_slot(6)
+    assert all(ru.split_header(words[0])["exp"] == 0 for unit in frames for words in unit)
     frames[2][0][0] |= 9 << 16
+    frames[1][1][0] |= 31 << 16
     again = ru.run(pushes, _streams(frames))
     assert again.llr == res.llr and again.counters == res.counters
+
+
+def test_z_frames_align_per_subcarrier():
+    # One unit reports its z 2^9 larger on half the subcarriers, so the
+    # subcarriers align at different exponents and the sums stay exact
+    pushes, frames, res = _one_slot(11)
+    n = 64
+    for b in (1, 2):
+        words = frames[3][b]
+        m_re, m_im, e = ru.received(ru.KIND_Z, words)
+        e = e + np.where(np.arange(n) % 2 == 1, 9, 0)
+        frames[3][b] = [words[0]] + ru.pack_words(ru.KIND_Z, e, m_re, m_im)
+        parts = [ru.received(ru.KIND_Z, frames[r][b]) for r in range(ru.NRU)]
+        c_re, c_im, top = ru.combine(parts)
+        for k in (0, 1, 17):
+            big = max(int(p[2][k]) for p in parts)
+            assert top[k] == big
+            for u in range(8):
+                assert c_re[k, u] == sum(A.rnd(int(p[0][k, u]), big - int(p[2][k])) for p in parts)
+    again = ru.run(pushes, _streams(frames))
+    assert not any(b["erased"] for b in again.blocks)
+    assert again.llr != res.llr
 
 
 def test_g_frame_length_is_checked():
@@ -231,8 +297,13 @@ def test_dist_case_files_reproduce(path, tmp_path):
     assert again.llr == res.llr and again.counters == res.counters
     with open(tmp_path / "llr.txt") as f:
         assert len(f.readlines()) == len(res.llr)
+    damaged = {(int(f["unit"]), gen_ru.fault_key(f)) for f in case.get("ru_faults", [])
+               if f["kind"] in ("drop_beat", "extra_beat", "length")}
     for r in range(ru.NRU):
         for frame in units[r]:
             head = ru.split_header(frame.words[0])
-            if frame.key[0] == "g" and head["kind"] == ru.KIND_G:
-                assert head["exp"] == 0
+            if frame.key[0] == "bad":
+                continue
+            assert head["exp"] == 0
+            if (r, frame.key) not in damaged:
+                assert len(frame.words) == 1 + ru.payload_beats(head["kind"], res.slots[frame.key[1]].n)
