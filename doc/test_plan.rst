@@ -79,9 +79,9 @@ radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_abs
                                                 ``dist_absent_early``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
-partial G with one exponent per subcarrier,     model tests, ``dist_skew`` (random exponent
-faded subcarriers, exponents differing between  additions per subcarrier), ``dist_exp_clamp``
-units
+partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
+subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
+differing between units
 radio unit stopping inside a frame              ``dist_stall``
 late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``,
                                                 ``dist_near_late``
