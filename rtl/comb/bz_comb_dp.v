@@ -1,9 +1,10 @@
-// Combiner datapath: rescale, sum and format one lockstep beat per cycle.
-// Each of the sixteen mantissas of a beat is rounded down to the largest
-// exponent of its frame and the four units are summed. G sums become exact
-// entries, saturated to 33 bits, collected over the 18 beats of a subcarrier
-// for the normalize path, z sums are rounded by the subcarrier's G exponent
-// plus one and collected over 4 beats into one z buffer word.
+// Combiner datapath: cut, rescale, sum and format one lockstep beat per cycle.
+// G fields are cut from the beat and the one before, since a field may cross
+// a beat boundary, and every subcarrier is aligned to the largest of the four
+// exponents in its first beat. z takes its frame's exponents. The four units
+// are summed, G sums become exact entries saturated to 33 bits for the
+// normalize path, and z sums are rounded by the subcarrier's G exponent plus
+// one and collected over 4 beats into one z buffer word.
 module bz_comb_dp (
     clk,
     rst_n,
@@ -37,7 +38,6 @@ module bz_comb_dp (
   `include "bz_comb.vh"
 
   localparam integer NV = BZ_NRU * COMB_NVAL;
-  localparam integer NENTRY = BZ_NUSR + BZ_NOFF;
   localparam integer GO_BUS_W = 2 * BZ_NOFF * COMB_G_W;
 
   input wire clk;
@@ -108,10 +108,66 @@ module bz_comb_dp (
     end
   endfunction
 
+  // G word fields: value v is diagonal v below BZ_NUSR, then the real and
+  // imaginary parts of the off-diagonals in turn
+  function integer dp_fstart;
+    input integer value;
+    begin
+      if (value < BZ_NUSR) begin
+        dp_fstart = COMB_GDIAG_LSB + value * COMB_GDIAG_W;
+      end else begin
+        dp_fstart = COMB_GOFF_LSB + (value - BZ_NUSR) * COMB_VAL_W;
+      end
+    end
+  endfunction
+
+  function integer dp_fbeat;
+    input integer value;
+    begin
+      if (value < BZ_NUSR) begin
+        dp_fbeat = (dp_fstart(value) + COMB_GDIAG_W - 1) / BZ_RU_W;
+      end else begin
+        dp_fbeat = (dp_fstart(value) + COMB_VAL_W - 1) / BZ_RU_W;
+      end
+    end
+  endfunction
+
+  function integer dp_fslot;
+    input integer value;
+    integer other;
+    begin
+      dp_fslot = 0;
+      for (other = 0; other < value; other = other + 1) begin
+        if (dp_fbeat(other) == dp_fbeat(value)) begin
+          dp_fslot = dp_fslot + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Value that ends in beat j at slot s, or COMB_GENTRY for none
+  function integer dp_fvalue;
+    input integer beat;
+    input integer slot;
+    integer value;
+    begin
+      dp_fvalue = COMB_GENTRY;
+      for (value = 0; value < COMB_GENTRY; value = value + 1) begin
+        if ((dp_fbeat(value) == beat) && (dp_fslot(value) == slot)) begin
+          dp_fvalue = value;
+        end
+      end
+    end
+  endfunction
+
   integer idx;
   integer unit;
+  integer beat;
+  genvar gu;
+  genvar gs;
+  genvar gj;
 
-  // Stage 1: lockstep beat
+  // Stage 1: lockstep beat and the beat before it
   reg dp_valid_s1;
   reg dp_end_s1;
   reg dp_kind_z_s1;
@@ -122,6 +178,7 @@ module bz_comb_dp (
   reg [BZ_RU_EXP_W-1:0] dp_emax_s1;
   reg [BZ_NRU*BZ_RU_EXP_W-1:0] dp_shift_s1;
   reg [BZ_NRU*BZ_RU_W-1:0] dp_data_s1;
+  reg [BZ_NRU*BZ_RU_W-1:0] dp_prev_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,11 +200,79 @@ module bz_comb_dp (
       dp_emax_s1 <= dp_in_emax;
       dp_shift_s1 <= dp_in_shift;
       dp_data_s1 <= dp_in_data;
+      dp_prev_s1 <= dp_data_s1;
     end
   end
 
-  // Stage 2: twice each mantissa, shifted right to the frame exponent.
-  // Value v of unit r is the 16-bit field v of its 64-bit beat.
+  // G fields that end in each beat, cut from the beat and the one before.
+  // A field never spans more than two beats.
+  localparam integer CAND_W = COMB_GBEATS * COMB_VAL_W;
+
+  wire [NV*CAND_W-1:0] dp_gcand_s1;
+
+  generate
+    for (gu = 0; gu < BZ_NRU; gu = gu + 1) begin : g_unit
+      // verilator lint_off UNUSEDSIGNAL
+      // No field starts in the low bits of the beat before
+      wire [2*BZ_RU_W-1:0] window = {dp_data_s1[gu*BZ_RU_W+:BZ_RU_W],
+                                     dp_prev_s1[gu*BZ_RU_W+:BZ_RU_W]};
+      // verilator lint_on UNUSEDSIGNAL
+      for (gs = 0; gs < COMB_NVAL; gs = gs + 1) begin : g_slot
+        for (gj = 0; gj < COMB_GBEATS; gj = gj + 1) begin : g_beat
+          localparam integer VALUE = dp_fvalue(gj, gs);
+          localparam integer OFFSET = (VALUE < COMB_GENTRY) ?
+              dp_fstart(VALUE) - (gj - 1) * BZ_RU_W : 0;
+          localparam integer POS = ((gu * COMB_NVAL + gs) * COMB_GBEATS + gj) * COMB_VAL_W;
+
+          if (VALUE >= COMB_GENTRY) begin : g_none
+            assign dp_gcand_s1[POS+:COMB_VAL_W] = {COMB_VAL_W{1'b0}};
+          end else if (VALUE < BZ_NUSR) begin : g_diag
+            assign dp_gcand_s1[POS+:COMB_VAL_W] = {1'b0, window[OFFSET+:COMB_GDIAG_W]};
+          end else begin : g_off
+            assign dp_gcand_s1[POS+:COMB_VAL_W] = window[OFFSET+:COMB_VAL_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  reg [COMB_VAL_W-1:0] dp_field_s1[0:NV-1];
+
+  always @(*) begin
+    for (idx = 0; idx < NV; idx = idx + 1) begin
+      if (dp_kind_z_s1) begin
+        dp_field_s1[idx] = {{(COMB_VAL_W - COMB_ZVAL_W) {dp_data_s1[(idx/COMB_NVAL)*BZ_RU_W+
+            (idx%COMB_NVAL+1)*COMB_ZVAL_W-1]}},
+            dp_data_s1[(idx/COMB_NVAL)*BZ_RU_W+(idx%COMB_NVAL)*COMB_ZVAL_W+:COMB_ZVAL_W]};
+      end else begin
+        dp_field_s1[idx] = {COMB_VAL_W{1'b0}};
+        for (beat = 0; beat < COMB_GBEATS; beat = beat + 1) begin
+          if (dp_j_s1 == beat[COMB_J_W-1:0]) begin
+            dp_field_s1[idx] = dp_gcand_s1[(idx*COMB_GBEATS+beat)*COMB_VAL_W+:COMB_VAL_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Subcarrier exponent E(k) from the first beat of the four units
+  reg [COMB_GEXP_W-1:0] dp_gmax_s1;
+  reg [BZ_NRU*BZ_RU_EXP_W-1:0] dp_gshift_s1;
+
+  always @(*) begin
+    dp_gmax_s1 = {COMB_GEXP_W{1'b0}};
+    for (unit = 0; unit < BZ_NRU; unit = unit + 1) begin
+      if (dp_data_s1[unit*BZ_RU_W+:COMB_GEXP_W] > dp_gmax_s1) begin
+        dp_gmax_s1 = dp_data_s1[unit*BZ_RU_W+:COMB_GEXP_W];
+      end
+    end
+    for (unit = 0; unit < BZ_NRU; unit = unit + 1) begin
+      dp_gshift_s1[unit*BZ_RU_EXP_W+:BZ_RU_EXP_W] =
+          dp_gmax_s1 - dp_data_s1[unit*BZ_RU_W+:COMB_GEXP_W];
+    end
+  end
+
+  // Stage 2: fields and shifts. G holds the exponents of its subcarrier.
   reg dp_valid_s2;
   reg dp_end_s2;
   reg dp_kind_z_s2;
@@ -156,7 +281,8 @@ module bz_comb_dp (
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s2;
   reg [COMB_GBUF_W-1:0] dp_gbuf_s2;
   reg [BZ_RU_EXP_W-1:0] dp_emax_s2;
-  reg [COMB_HALF_W-1:0] dp_half_s2[0:NV-1];
+  reg [BZ_NRU*BZ_RU_EXP_W-1:0] dp_shift_s2;
+  reg [COMB_VAL_W-1:0] dp_field_s2[0:NV-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,43 +296,34 @@ module bz_comb_dp (
 
   always @(posedge clk) begin
     if (dp_valid_s1) begin
-      for (unit = 0; unit < BZ_NRU; unit = unit + 1) begin
-        for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
-          dp_half_s2[unit*COMB_NVAL+idx] <=
-              $signed({dp_data_s1[unit*BZ_RU_W+idx*COMB_VAL_W+:COMB_VAL_W], 1'b0}) >>>
-              dp_shift_s1[unit*BZ_RU_EXP_W+:BZ_RU_EXP_W];
-        end
+      for (idx = 0; idx < NV; idx = idx + 1) begin
+        dp_field_s2[idx] <= dp_field_s1[idx];
+      end
+      if (dp_kind_z_s1) begin
+        dp_emax_s2  <= dp_emax_s1;
+        dp_shift_s2 <= dp_shift_s1;
+      end else if (dp_j_s1 == {COMB_J_W{1'b0}}) begin
+        dp_emax_s2  <= dp_gmax_s1;
+        dp_shift_s2 <= dp_gshift_s1;
       end
       dp_kind_z_s2 <= dp_kind_z_s1;
       dp_j_s2 <= dp_j_s1;
       dp_k_s2 <= dp_k_s1;
       dp_zbuf_s2 <= dp_zbuf_s1;
       dp_gbuf_s2 <= dp_gbuf_s1;
-      dp_emax_s2 <= dp_emax_s1;
     end
   end
 
-  // z reads the exponent of its subcarrier, which returns with stage 3
-  assign comb_gexp_rd_en   = dp_valid_s2 && dp_kind_z_s2;
-  assign comb_gexp_rd_buf  = dp_gbuf_s2;
-  assign comb_gexp_rd_addr = dp_k_s2;
-
-  // Stage 3: round half up
+  // Stage 3: twice each value, shifted right to the common exponent
   reg dp_valid_s3;
   reg dp_end_s3;
   reg dp_kind_z_s3;
   reg [COMB_J_W-1:0] dp_j_s3;
   reg [COMB_K_W-1:0] dp_k_s3;
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s3;
+  reg [COMB_GBUF_W-1:0] dp_gbuf_s3;
   reg [BZ_RU_EXP_W-1:0] dp_emax_s3;
-  reg [COMB_VAL_W-1:0] dp_rnd_s3[0:NV-1];
-  reg [COMB_HALF_W-1:0] dp_inc_s2[0:NV-1];
-
-  always @(*) begin
-    for (idx = 0; idx < NV; idx = idx + 1) begin
-      dp_inc_s2[idx] = dp_half_s2[idx] + {{(COMB_HALF_W - 1) {1'b0}}, 1'b1};
-    end
-  end
+  reg [COMB_HALF_W-1:0] dp_half_s3[0:NV-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,18 +337,27 @@ module bz_comb_dp (
 
   always @(posedge clk) begin
     if (dp_valid_s2) begin
-      for (idx = 0; idx < NV; idx = idx + 1) begin
-        dp_rnd_s3[idx] <= dp_inc_s2[idx][COMB_HALF_W-1:1];
+      for (unit = 0; unit < BZ_NRU; unit = unit + 1) begin
+        for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
+          dp_half_s3[unit*COMB_NVAL+idx] <= $signed({dp_field_s2[unit*COMB_NVAL+idx], 1'b0}) >>>
+              dp_shift_s2[unit*BZ_RU_EXP_W+:BZ_RU_EXP_W];
+        end
       end
       dp_kind_z_s3 <= dp_kind_z_s2;
       dp_j_s3 <= dp_j_s2;
       dp_k_s3 <= dp_k_s2;
       dp_zbuf_s3 <= dp_zbuf_s2;
+      dp_gbuf_s3 <= dp_gbuf_s2;
       dp_emax_s3 <= dp_emax_s2;
     end
   end
 
-  // Stage 4: sum of the four units, and d = s + 1 - e_max for z
+  // z reads the exponent of its subcarrier, which returns with stage 4
+  assign comb_gexp_rd_en   = dp_valid_s3 && dp_kind_z_s3;
+  assign comb_gexp_rd_buf  = dp_gbuf_s3;
+  assign comb_gexp_rd_addr = dp_k_s3;
+
+  // Stage 4: round half up
   reg dp_valid_s4;
   reg dp_end_s4;
   reg dp_kind_z_s4;
@@ -239,8 +365,14 @@ module bz_comb_dp (
   reg [COMB_K_W-1:0] dp_k_s4;
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s4;
   reg [BZ_RU_EXP_W-1:0] dp_emax_s4;
-  reg [BZ_RU_EXP_W:0] dp_zd_s4;
-  reg [COMB_SUM_W-1:0] dp_sum_s4[0:COMB_NVAL-1];
+  reg [COMB_VAL_W-1:0] dp_rnd_s4[0:NV-1];
+  reg [COMB_HALF_W-1:0] dp_inc_s3[0:NV-1];
+
+  always @(*) begin
+    for (idx = 0; idx < NV; idx = idx + 1) begin
+      dp_inc_s3[idx] = dp_half_s3[idx] + {{(COMB_HALF_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,51 +386,27 @@ module bz_comb_dp (
 
   always @(posedge clk) begin
     if (dp_valid_s3) begin
-      for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
-        dp_sum_s4[idx] <= dp_sext(dp_rnd_s3[idx]) + dp_sext(dp_rnd_s3[COMB_NVAL+idx]) +
-            dp_sext(dp_rnd_s3[2*COMB_NVAL+idx]) + dp_sext(dp_rnd_s3[3*COMB_NVAL+idx]);
+      for (idx = 0; idx < NV; idx = idx + 1) begin
+        dp_rnd_s4[idx] <= dp_inc_s3[idx][COMB_HALF_W-1:1];
       end
       dp_kind_z_s4 <= dp_kind_z_s3;
       dp_j_s4 <= dp_j_s3;
       dp_k_s4 <= dp_k_s3;
       dp_zbuf_s4 <= dp_zbuf_s3;
       dp_emax_s4 <= dp_emax_s3;
-      dp_zd_s4 <= {2'b00, chan_gexp_rd_data} + {{BZ_RU_EXP_W{1'b0}}, 1'b1} - {1'b0, dp_emax_s3};
     end
   end
 
-  // Stage 5: G entries as exact integers, z aligned to the G exponent.
-  // The sign of d decides the direction. A left shift saturates here and is
-  // kept doubled, so stage 6 rounds both directions with the same add.
-  wire dp_zright_s4 = !dp_zd_s4[BZ_RU_EXP_W] && (dp_zd_s4 != {(BZ_RU_EXP_W + 1) {1'b0}});
-  wire [BZ_RU_EXP_W-1:0] dp_zleft_s4 = {BZ_RU_EXP_W{1'b0}} - dp_zd_s4[BZ_RU_EXP_W-1:0];
-
-  reg [COMB_WIDE_W-1:0] dp_gwide_s4[0:COMB_NVAL-1];
-  reg [COMB_ZWIDE_W-1:0] dp_zwide_s4[0:COMB_NVAL-1];
-  reg [COMB_ZHALF_W-1:0] dp_zhalf_d4[0:COMB_NVAL-1];
-
-  always @(*) begin
-    for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
-      dp_gwide_s4[idx] = {{(COMB_WIDE_W - COMB_SUM_W) {dp_sum_s4[idx][COMB_SUM_W-1]}},
-                          dp_sum_s4[idx]} << dp_emax_s4;
-      dp_zwide_s4[idx] = {{(COMB_ZWIDE_W - COMB_SUM_W) {dp_sum_s4[idx][COMB_SUM_W-1]}},
-                          dp_sum_s4[idx]} << dp_zleft_s4;
-      if (dp_zright_s4) begin
-        dp_zhalf_d4[idx] = $signed({dp_sum_s4[idx], 1'b0}) >>> dp_zd_s4[BZ_RU_EXP_W-1:0];
-      end else begin
-        dp_zhalf_d4[idx] = {dp_sat_z(dp_zwide_s4[idx]), 1'b0};
-      end
-    end
-  end
-
+  // Stage 5: sum of the four units, and d = s + 1 - e_max for z
   reg dp_valid_s5;
   reg dp_end_s5;
   reg dp_kind_z_s5;
   reg [COMB_J_W-1:0] dp_j_s5;
   reg [COMB_K_W-1:0] dp_k_s5;
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s5;
-  reg [COMB_G_W-1:0] dp_g_s5[0:COMB_NVAL-1];
-  reg [COMB_ZHALF_W-1:0] dp_zhalf_s5[0:COMB_NVAL-1];
+  reg [BZ_RU_EXP_W-1:0] dp_emax_s5;
+  reg [BZ_RU_EXP_W:0] dp_zd_s5;
+  reg [COMB_SUM_W-1:0] dp_sum_s5[0:COMB_NVAL-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,71 +421,135 @@ module bz_comb_dp (
   always @(posedge clk) begin
     if (dp_valid_s4) begin
       for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
-        dp_g_s5[idx] <= dp_sat_g(dp_gwide_s4[idx]);
-        dp_zhalf_s5[idx] <= dp_zhalf_d4[idx];
+        dp_sum_s5[idx] <= dp_sext(dp_rnd_s4[idx]) + dp_sext(dp_rnd_s4[COMB_NVAL+idx]) +
+            dp_sext(dp_rnd_s4[2*COMB_NVAL+idx]) + dp_sext(dp_rnd_s4[3*COMB_NVAL+idx]);
       end
       dp_kind_z_s5 <= dp_kind_z_s4;
       dp_j_s5 <= dp_j_s4;
       dp_k_s5 <= dp_k_s4;
       dp_zbuf_s5 <= dp_zbuf_s4;
+      dp_emax_s5 <= dp_emax_s4;
+      dp_zd_s5 <= {2'b00, chan_gexp_rd_data} + {{BZ_RU_EXP_W{1'b0}}, 1'b1} - {1'b0, dp_emax_s4};
     end
   end
 
-  // Stage 6: collect a subcarrier. Beat j of a G frame holds entries 2j and
-  // 2j+1 (diagonals first), beat j of a z frame users 2j and 2j+1.
-  reg [COMB_ZHALF_W-1:0] dp_zinc_s5[0:COMB_NVAL-1];
-  reg [BZ_MANT_W-1:0] dp_zm_s5[0:COMB_NVAL-1];
+  // Stage 6: G entries as exact integers, z aligned to the G exponent.
+  // The sign of d decides the direction. A left shift saturates here and is
+  // kept doubled, so stage 7 rounds both directions with the same add. A z
+  // sum of 16-bit mantissas fits its low COMB_ZSUM_W bits.
+  wire dp_zright_s5 = !dp_zd_s5[BZ_RU_EXP_W] && (dp_zd_s5 != {(BZ_RU_EXP_W + 1) {1'b0}});
+  wire [BZ_RU_EXP_W-1:0] dp_zleft_s5 = {BZ_RU_EXP_W{1'b0}} - dp_zd_s5[BZ_RU_EXP_W-1:0];
+
+  reg [COMB_WIDE_W-1:0] dp_gwide_s5[0:COMB_NVAL-1];
+  reg [COMB_ZSUM_W-1:0] dp_zsum_s5[0:COMB_NVAL-1];
+  reg [COMB_ZWIDE_W-1:0] dp_zwide_s5[0:COMB_NVAL-1];
+  reg [COMB_ZHALF_W-1:0] dp_zhalf_d5[0:COMB_NVAL-1];
 
   always @(*) begin
     for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
-      dp_zinc_s5[idx] = dp_zhalf_s5[idx] + {{(COMB_ZHALF_W - 1) {1'b0}}, 1'b1};
-      dp_zm_s5[idx]   = dp_zinc_s5[idx][COMB_ZHALF_W-1:1];
+      dp_gwide_s5[idx] = {{(COMB_WIDE_W - COMB_SUM_W) {dp_sum_s5[idx][COMB_SUM_W-1]}},
+                          dp_sum_s5[idx]} << dp_emax_s5;
+      dp_zsum_s5[idx] = dp_sum_s5[idx][COMB_ZSUM_W-1:0];
+      dp_zwide_s5[idx] = {{(COMB_ZWIDE_W - COMB_ZSUM_W) {dp_zsum_s5[idx][COMB_ZSUM_W-1]}},
+                          dp_zsum_s5[idx]} << dp_zleft_s5;
+      if (dp_zright_s5) begin
+        dp_zhalf_d5[idx] = $signed({dp_zsum_s5[idx], 1'b0}) >>> dp_zd_s5[BZ_RU_EXP_W-1:0];
+      end else begin
+        dp_zhalf_d5[idx] = {dp_sat_z(dp_zwide_s5[idx]), 1'b0};
+      end
     end
   end
 
-  reg [COMB_G_W-1:0] dp_gre_s6[0:NENTRY-1];
-  reg [COMB_G_W-1:0] dp_gim_s6[BZ_NUSR:NENTRY-1];
-  reg [BZ_Z_W-1:0] dp_zword_s6;
-  reg dp_norm_valid_s6;
-  reg dp_z_wr_s6;
+  reg dp_valid_s6;
   reg dp_end_s6;
+  reg dp_kind_z_s6;
+  reg [COMB_J_W-1:0] dp_j_s6;
   reg [COMB_K_W-1:0] dp_k_s6;
   reg [COMB_ZBUF_W-1:0] dp_zbuf_s6;
-
-  wire dp_g_beat_s5 = dp_valid_s5 && !dp_kind_z_s5;
-  wire dp_z_beat_s5 = dp_valid_s5 && dp_kind_z_s5;
+  reg [COMB_G_W-1:0] dp_g_s6[0:COMB_NVAL-1];
+  reg [COMB_ZHALF_W-1:0] dp_zhalf_s6[0:COMB_NVAL-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_norm_valid_s6 <= 1'b0;
-      dp_z_wr_s6 <= 1'b0;
-      dp_end_s6 <= 1'b0;
+      dp_valid_s6 <= 1'b0;
+      dp_end_s6   <= 1'b0;
     end else begin
-      dp_norm_valid_s6 <= dp_g_beat_s5 && (dp_j_s5 == COMB_G_JLAST);
-      dp_z_wr_s6 <= dp_z_beat_s5 && (dp_j_s5 == COMB_Z_JLAST);
-      dp_end_s6 <= dp_end_s5;
+      dp_valid_s6 <= dp_valid_s5;
+      dp_end_s6   <= dp_end_s5;
     end
   end
 
   always @(posedge clk) begin
-    // Diagonals carry Q = 0, so only their real parts are kept
-    for (idx = 0; idx < NENTRY; idx = idx + 1) begin
-      if (dp_g_beat_s5 && (dp_j_s5 == idx[COMB_J_W:1])) begin
-        dp_gre_s6[idx] <= dp_g_s5[2*(idx%2)];
-        if (idx >= BZ_NUSR) begin
-          dp_gim_s6[idx] <= dp_g_s5[2*(idx%2)+1];
+    if (dp_valid_s5) begin
+      for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
+        dp_g_s6[idx] <= dp_sat_g(dp_gwide_s5[idx]);
+        dp_zhalf_s6[idx] <= dp_zhalf_d5[idx];
+      end
+      dp_kind_z_s6 <= dp_kind_z_s5;
+      dp_j_s6 <= dp_j_s5;
+      dp_k_s6 <= dp_k_s5;
+      dp_zbuf_s6 <= dp_zbuf_s5;
+    end
+  end
+
+  // Stage 7: collect a subcarrier. G value v leaves its beat at a fixed slot,
+  // beat j of a z frame holds users 2j and 2j+1.
+  reg [COMB_ZHALF_W-1:0] dp_zinc_s6[0:COMB_NVAL-1];
+  reg [BZ_MANT_W-1:0] dp_zm_s6[0:COMB_NVAL-1];
+
+  always @(*) begin
+    for (idx = 0; idx < COMB_NVAL; idx = idx + 1) begin
+      dp_zinc_s6[idx] = dp_zhalf_s6[idx] + {{(COMB_ZHALF_W - 1) {1'b0}}, 1'b1};
+      dp_zm_s6[idx]   = dp_zinc_s6[idx][COMB_ZHALF_W-1:1];
+    end
+  end
+
+  reg [COMB_G_W-1:0] dp_gent_s7[0:COMB_GENTRY-1];
+  reg [BZ_Z_W-1:0] dp_zword_s7;
+  reg dp_norm_valid_s7;
+  reg dp_z_wr_s7;
+  reg dp_end_s7;
+  reg [COMB_K_W-1:0] dp_k_s7;
+  reg [COMB_ZBUF_W-1:0] dp_zbuf_s7;
+
+  wire dp_g_beat_s6 = dp_valid_s6 && !dp_kind_z_s6;
+  wire dp_z_beat_s6 = dp_valid_s6 && dp_kind_z_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_norm_valid_s7 <= 1'b0;
+      dp_z_wr_s7 <= 1'b0;
+      dp_end_s7 <= 1'b0;
+    end else begin
+      dp_norm_valid_s7 <= dp_g_beat_s6 && (dp_j_s6 == COMB_G_JLAST);
+      dp_z_wr_s7 <= dp_z_beat_s6 && (dp_j_s6 == COMB_Z_JLAST);
+      dp_end_s7 <= dp_end_s6;
+    end
+  end
+
+  generate
+    for (gj = 0; gj < COMB_GENTRY; gj = gj + 1) begin : g_entry
+      localparam integer BEAT = dp_fbeat(gj);
+      localparam integer SLOT = dp_fslot(gj);
+
+      always @(posedge clk) begin
+        if (dp_g_beat_s6 && (dp_j_s6 == BEAT[COMB_J_W-1:0])) begin
+          dp_gent_s7[gj] <= dp_g_s6[SLOT];
         end
       end
     end
+  endgenerate
+
+  always @(posedge clk) begin
     for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
-      if (dp_z_beat_s5 && (dp_j_s5 == idx[COMB_J_W:1])) begin
-        dp_zword_s6[idx*BZ_CPLX_W+:BZ_MANT_W] <= dp_zm_s5[2*(idx%2)];
-        dp_zword_s6[idx*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W] <= dp_zm_s5[2*(idx%2)+1];
+      if (dp_z_beat_s6 && (dp_j_s6 == idx[COMB_J_W:1])) begin
+        dp_zword_s7[idx*BZ_CPLX_W+:BZ_MANT_W] <= dp_zm_s6[2*(idx%2)];
+        dp_zword_s7[idx*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W] <= dp_zm_s6[2*(idx%2)+1];
       end
     end
-    if (dp_valid_s5) begin
-      dp_k_s6 <= dp_k_s5;
-      dp_zbuf_s6 <= dp_zbuf_s5;
+    if (dp_valid_s6) begin
+      dp_k_s7 <= dp_k_s6;
+      dp_zbuf_s7 <= dp_zbuf_s6;
     end
   end
 
@@ -387,27 +559,26 @@ module bz_comb_dp (
 
   always @(*) begin
     for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
-      dp_gd_bus[idx*COMB_G_W+:COMB_G_W] = dp_gre_s6[idx];
+      dp_gd_bus[idx*COMB_G_W+:COMB_G_W] = dp_gent_s7[idx];
     end
-    for (idx = 0; idx < BZ_NOFF; idx = idx + 1) begin
-      dp_go_bus[2*idx*COMB_G_W+:COMB_G_W] = dp_gre_s6[BZ_NUSR+idx];
-      dp_go_bus[(2*idx+1)*COMB_G_W+:COMB_G_W] = dp_gim_s6[BZ_NUSR+idx];
+    for (idx = 0; idx < 2 * BZ_NOFF; idx = idx + 1) begin
+      dp_go_bus[idx*COMB_G_W+:COMB_G_W] = dp_gent_s7[BZ_NUSR+idx];
     end
   end
 
-  assign dp_norm_valid = dp_norm_valid_s6;
-  assign dp_norm_k = dp_k_s6;
+  assign dp_norm_valid = dp_norm_valid_s7;
+  assign dp_norm_k = dp_k_s7;
   assign dp_norm_gd = dp_gd_bus;
   assign dp_norm_go = dp_go_bus;
 
-  assign comb_z_wr_en = dp_z_wr_s6;
-  assign comb_z_wr_buf = dp_zbuf_s6;
-  assign comb_z_wr_addr = dp_k_s6;
-  assign comb_z_wr_data = dp_zword_s6;
-  assign dp_out_end = dp_end_s6;
+  assign comb_z_wr_en = dp_z_wr_s7;
+  assign comb_z_wr_buf = dp_zbuf_s7;
+  assign comb_z_wr_addr = dp_k_s7;
+  assign comb_z_wr_data = dp_zword_s7;
+  assign dp_out_end = dp_end_s7;
 
   assign dp_g_busy = (dp_valid_s1 && !dp_kind_z_s1) || (dp_valid_s2 && !dp_kind_z_s2) ||
-      (dp_valid_s3 && !dp_kind_z_s3) || (dp_valid_s4 && !dp_kind_z_s4) || dp_g_beat_s5 ||
-      dp_norm_valid_s6;
+      (dp_valid_s3 && !dp_kind_z_s3) || (dp_valid_s4 && !dp_kind_z_s4) ||
+      (dp_valid_s5 && !dp_kind_z_s5) || dp_g_beat_s6 || dp_norm_valid_s7;
 
 endmodule
