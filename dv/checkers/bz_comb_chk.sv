@@ -45,7 +45,16 @@ module bz_comb_chk (
     spare_valid,
     spare_idx,
     ctx_push,
-    ctx_push_ready
+    ctx_push_ready,
+    late_timeout,
+    al_pay,
+    al_start,
+    al_expire,
+    lane_g_hit,
+    lane_g_past,
+    lane_z_hit,
+    lane_z_past,
+    lane_pay_valid
 );
 
   `include "bz_defs.vh"
@@ -97,6 +106,15 @@ module bz_comb_chk (
   input logic [COMB_ZBUF_W-1:0] spare_idx;
   input logic ctx_push;
   input logic ctx_push_ready;
+  input logic [BZ_CNT_W-1:0] late_timeout;
+  input logic al_pay;
+  input logic al_start;
+  input logic al_expire;
+  input logic [BZ_NRU-1:0] lane_g_hit;
+  input logic [BZ_NRU-1:0] lane_g_past;
+  input logic [BZ_NRU-1:0] lane_z_hit;
+  input logic [BZ_NRU-1:0] lane_z_past;
+  input logic [BZ_NRU-1:0] lane_pay_valid;
 
   logic [BZ_NZBUF-1:0] owned_q;
   logic [BZ_BLK_W-1:0] next_blk_q;
@@ -155,6 +173,58 @@ module bz_comb_chk (
   a_next_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       al_wait |-> (al_kind_z ? in_open : !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag));
+
+  // Progress. The next frame is awaited once a unit shows it or a later one,
+  // or once at most one unit is not absent. From then on it starts or is
+  // erased within LATE_TIMEOUT + 2 cycles, not counting cycles in which the
+  // sequencer holds back a z buffer or a context slot, and a started frame
+  // beats or ends within LATE_TIMEOUT + 1 cycles of its last beat.
+  localparam integer WAIT_W = BZ_CNT_W + 2;
+
+  logic [BZ_NRU-1:0] present;
+  logic g_next;
+  logic reached;
+  logic alone;
+  logic awaited;
+  logic held;
+  logic beat;
+  logic [WAIT_W-1:0] wait_q;
+  logic [WAIT_W-1:0] stall_q;
+
+  assign present = ~absent;
+  assign g_next = !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag;
+  assign reached = in_open ? |(lane_z_hit | lane_z_past) : g_next && |(lane_g_hit | lane_g_past);
+  assign alone = (in_open || g_next) && (present & (present - 1'b1)) == '0;
+  assign awaited = !al_wait && !al_pay && (reached || alone);
+  assign held = al_wait && al_kind_z &&
+      !(ctx_push_ready && (ctrl_in_erased || spare_valid || seq_zb_free));
+  assign beat = al_pay && (&lane_pay_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= '0;
+      stall_q <= '0;
+    end else begin
+      if (al_start || al_expire || !(awaited || al_wait)) begin
+        wait_q <= '0;
+      end else if (!held && !(&wait_q)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (!al_pay || beat) begin
+        stall_q <= '0;
+      end else if (!(&stall_q)) begin
+        stall_q <= stall_q + 1'b1;
+      end
+    end
+  end
+
+  a_wait_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_wait |-> wait_q <= WAIT_W'(late_timeout) + 2'd2);
+
+  a_pay_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_pay |-> stall_q <= WAIT_W'(late_timeout));
 
   a_absent_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) (absent & $past(lane_head)) == '0);
@@ -269,5 +339,14 @@ bind bz_comb bz_comb_chk u_bz_comb_chk (
     .spare_valid(comb_spare_valid_q),
     .spare_idx(comb_spare_idx_q),
     .ctx_push(comb_close_z),
-    .ctx_push_ready(comb_ctxq_in_ready)
+    .ctx_push_ready(comb_ctxq_in_ready),
+    .late_timeout(ctrl_late_timeout),
+    .al_pay(comb_al_pay),
+    .al_start(comb_start),
+    .al_expire(comb_expire),
+    .lane_g_hit(comb_lane_g_hit),
+    .lane_g_past(comb_lane_g_past),
+    .lane_z_hit(comb_lane_z_hit),
+    .lane_z_past(comb_lane_z_past),
+    .lane_pay_valid(comb_lane_pay_valid)
 );

@@ -1,12 +1,13 @@
 # Formal proofs of the control blocks, one SymbiYosys task a result file. Each
 # task must end in PASS; a failed, undecided or timed-out proof fails the target.
+# The combiner's progress check is bounded, the others are full proofs.
 
 BUILD ?= build
 SBY ?= sby
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS := bz_ctrl_queue@prove bz_fifo@depth3 bz_fifo@depth4 bz_seq@prove \
-	bz_demap_fifo@control bz_demap_fifo@order
+	bz_demap_fifo@control bz_demap_fifo@order bz_comb@progress
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_JOBS)))
 
 .PHONY: formal formal-force

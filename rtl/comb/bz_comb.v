@@ -1,12 +1,13 @@
 // Radio-unit combiner of the distributed build.
 // Four lanes buffer their streams and classify each frame header against the
 // loader cursor (G frames) and the ingress cursor (z frames). The first lane
-// to show the next frame in queue order starts the late timer, the four are
-// popped in lockstep once they all show it, and a frame that is late, short or
-// long is erased, with the other lanes' copies discarded through TLAST. A unit
-// that missed a frame is not waited for until it sends again. Summed G goes
-// to the shared normalize path, summed z into the sequencer's z buffers, and
-// every block is handed over in order, erased or not.
+// to show the next frame in queue order or a later one starts the late timer,
+// the four are popped in lockstep once they all show it, and a frame that is
+// late, short or long is erased, with the other lanes' copies discarded
+// through TLAST. A unit that missed a frame is not waited for until it sends
+// again. Summed G goes to the shared normalize path, summed z into the
+// sequencer's z buffers, and every block is handed over in order, erased or
+// not.
 module bz_comb (
     clk,
     rst_n,
@@ -205,9 +206,16 @@ module bz_comb (
   // loader slot's G frame once the ingress has caught up with it. An early
   // header from a unit that skipped ahead must not open a frame, or the units
   // still on time would be counted late for it.
+  //
+  // The next frame is awaited once a unit has reached or passed it, or once at
+  // most one unit is not absent, since that unit alone can then be late. The
+  // timer runs through the whole wait, so a unit that stays silent after
+  // reset cannot hold the others back.
+  wire [BZ_NRU-1:0] comb_present = ~comb_absent_q;
+  wire comb_few_present = ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
   wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
-  wire comb_z_cand = comb_in_open && (|(comb_lane_z_hit | comb_lane_z_past));
-  wire comb_g_cand = comb_g_next && (|(comb_lane_g_hit | comb_lane_g_past));
+  wire comb_z_cand = comb_in_open && ((|(comb_lane_z_hit | comb_lane_z_past)) || comb_few_present);
+  wire comb_g_cand = comb_g_next && ((|(comb_lane_g_hit | comb_lane_g_past)) || comb_few_present);
   wire [BZ_NRU-1:0] comb_hit = comb_al_kind_z_q ? comb_lane_z_hit : comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_past = comb_al_kind_z_q ? comb_lane_z_past : comb_lane_g_past;
   wire comb_all_hit = &comb_hit;
@@ -330,8 +338,7 @@ module bz_comb (
           end
         end
         COMB_AL_WAIT: begin
-          // The timer starts with the first header of this frame, not of a later one
-          if ((|comb_hit) && !comb_all_hit && !(&comb_al_timer_q)) begin
+          if (!(&comb_al_timer_q)) begin
             comb_al_timer_q <= comb_al_timer_q + 1'b1;
           end
           if (comb_expire || comb_start_err) begin
