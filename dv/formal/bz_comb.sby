@@ -8,7 +8,7 @@ progress
 [options]
 mode bmc
 depth 40
-timeout 600
+timeout 240
 
 [engines]
 abc bmc3

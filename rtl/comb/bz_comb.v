@@ -128,11 +128,12 @@ module bz_comb (
   reg [1:0] comb_in_state_q;
   reg [BZ_TAG_W-1:0] comb_in_tag_q;
   reg [BZ_BLK_W-1:0] comb_in_blk_q;
+  reg [BZ_BLK_W-1:0] comb_in_nblk_q;
 
   wire comb_ld_open = (comb_ld_state_q == COMB_LD_OPEN);
   wire comb_in_open = (comb_in_state_q == COMB_IN_OPEN);
   wire [1:0] comb_in_ncode = ctrl_in_desc[BZ_D_NCODE_LSB+:2];
-  wire [BZ_BLK_W-1:0] comb_in_nblk = ctrl_in_desc[BZ_D_NBLK_LSB+:BZ_BLK_W];
+  wire [BZ_BLK_W-1:0] comb_in_nblk = comb_in_nblk_q;
   wire comb_in_last_blk = (comb_in_blk_q == comb_in_nblk - 1'b1);
 
   // Lanes
@@ -184,6 +185,7 @@ module bz_comb (
   reg [1:0] comb_al_state_q;
   reg comb_al_kind_z_q;
   reg [BZ_CNT_W-1:0] comb_al_timer_q;
+  reg comb_timeout_q;
   reg comb_all_hit_q;
   reg [BZ_NRU-1:0] comb_absent_q;
   reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_exp_q;
@@ -224,13 +226,26 @@ module bz_comb (
   // lane is not waited for, so once every lane is one of these or shows the
   // frame, the frame is late without waiting for the timer.
   wire comb_settled = &(comb_hit | comb_past | comb_absent_q);
-  wire comb_timeout = (comb_al_timer_q >= ctrl_late_timeout);
+  wire comb_timeout = comb_timeout_q;
   wire comb_zb_ok = ctrl_in_erased || comb_spare_valid_q || seq_zb_free;
   wire comb_res_ok = !comb_al_kind_z_q || (comb_ctxq_in_ready && comb_zb_ok);
   wire comb_start = comb_al_wait && comb_all_hit && comb_all_hit_q && comb_res_ok;
   wire comb_start_err = comb_start && (|comb_lane_last);
   wire comb_expire = comb_al_wait && !comb_all_hit && (comb_timeout || comb_settled) &&
       (!comb_al_kind_z_q || comb_ctxq_in_ready);
+
+  // The timer saturates. Every wait starts from idle, which clears it.
+  reg [BZ_CNT_W-1:0] comb_al_timer_next;
+
+  always @(*) begin
+    if (!comb_al_wait) begin
+      comb_al_timer_next = {BZ_CNT_W{1'b0}};
+    end else if (&comb_al_timer_q) begin
+      comb_al_timer_next = comb_al_timer_q;
+    end else begin
+      comb_al_timer_next = comb_al_timer_q + 1'b1;
+    end
+  end
 
   // Frame exponent
   reg [BZ_RU_EXP_W-1:0] comb_emax;
@@ -267,13 +282,24 @@ module bz_comb (
   wire [BZ_NRU-1:0] comb_len_err = {BZ_NRU{comb_frame_end}} &
       (comb_lane_last ^ {BZ_NRU{comb_at_last}});
 
-  // Payload gaps
+  // Payload gaps, compared on their next value like the timer
+  reg [BZ_NRU*BZ_CNT_W-1:0] comb_gap_next;
+  reg [BZ_NRU-1:0] comb_gap_over_next;
+  reg [BZ_NRU-1:0] comb_gap_over_q;
   reg [BZ_NRU-1:0] comb_gap_late;
 
   always @(*) begin
     for (r = 0; r < BZ_NRU; r = r + 1) begin
-      comb_gap_late[r] = comb_al_pay && !comb_lane_pay_valid[r] &&
-          (comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] >= ctrl_late_timeout);
+      if (!comb_al_pay || comb_lane_pay_valid[r]) begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = {BZ_CNT_W{1'b0}};
+      end else if (&comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W]) begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W];
+      end else begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] + 1'b1;
+      end
+      comb_gap_over_next[r] = comb_start ? (ctrl_late_timeout == {BZ_CNT_W{1'b0}}) :
+          (comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] >= ctrl_late_timeout);
+      comb_gap_late[r] = comb_al_pay && !comb_lane_pay_valid[r] && comb_gap_over_q[r];
     end
   end
 
@@ -302,6 +328,7 @@ module bz_comb (
       comb_al_state_q <= COMB_AL_IDLE;
       comb_al_kind_z_q <= 1'b0;
       comb_al_timer_q <= {BZ_CNT_W{1'b0}};
+      comb_timeout_q <= 1'b0;
       comb_all_hit_q <= 1'b0;
       comb_absent_q <= {BZ_NRU{1'b0}};
       comb_exp_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
@@ -310,6 +337,7 @@ module bz_comb (
       comb_j_q <= {COMB_J_W{1'b0}};
       comb_k_q <= {COMB_K_W{1'b0}};
       comb_gap_q <= {(BZ_NRU * BZ_CNT_W) {1'b0}};
+      comb_gap_over_q <= {BZ_NRU{1'b0}};
       comb_data_q <= 1'b0;
       comb_buf_held_q <= 1'b0;
       comb_zbuf_q <= {COMB_ZBUF_W{1'b0}};
@@ -326,6 +354,11 @@ module bz_comb (
       // A missed header marks a unit absent, and any header of its own clears it
       comb_absent_q <= (comb_absent_q | ({BZ_NRU{comb_expire}} & ~comb_hit)) & ~comb_lane_head;
 
+      // The comparison is made on the timer's next value, so the expiry
+      // logic starts from a flop. A new LATE_TIMEOUT acts one cycle late.
+      comb_timeout_q <= (comb_al_timer_next >= ctrl_late_timeout);
+      comb_gap_over_q <= comb_gap_over_next;
+
       case (comb_al_state_q)
         COMB_AL_IDLE: begin
           comb_al_timer_q <= {BZ_CNT_W{1'b0}};
@@ -338,9 +371,7 @@ module bz_comb (
           end
         end
         COMB_AL_WAIT: begin
-          if (!(&comb_al_timer_q)) begin
-            comb_al_timer_q <= comb_al_timer_q + 1'b1;
-          end
+          comb_al_timer_q <= comb_al_timer_next;
           if (comb_expire || comb_start_err) begin
             comb_al_state_q <= COMB_AL_IDLE;
           end else if (comb_start) begin
@@ -371,13 +402,7 @@ module bz_comb (
       end
 
       if (comb_al_pay) begin
-        for (r = 0; r < BZ_NRU; r = r + 1) begin
-          if (comb_lane_pay_valid[r]) begin
-            comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] <= {BZ_CNT_W{1'b0}};
-          end else if (!(&comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W])) begin
-            comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] <= comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] + 1'b1;
-          end
-        end
+        comb_gap_q <= comb_gap_next;
       end
 
       // A block erased after it took its z buffer keeps the buffer for the next one
@@ -487,11 +512,15 @@ module bz_comb (
       comb_in_state_q <= COMB_IN_SLOT;
       comb_in_tag_q   <= {BZ_TAG_W{1'b0}};
       comb_in_blk_q   <= {BZ_BLK_W{1'b0}};
+      comb_in_nblk_q  <= {BZ_BLK_W{1'b0}};
     end else begin
       case (comb_in_state_q)
         COMB_IN_SLOT: begin
+          // The block count is taken from flops, the descriptor holds still
+          // until the slot's done pulse
           if (ctrl_in_valid && !comb_in_done) begin
             comb_in_state_q <= COMB_IN_OPEN;
+            comb_in_nblk_q  <= ctrl_in_desc[BZ_D_NBLK_LSB+:BZ_BLK_W];
           end
         end
         COMB_IN_OPEN: begin

@@ -62,7 +62,8 @@ module bz_comb_lane (
   wire lane_fifo_in_ready;
   wire lane_fifo_out_valid;
   wire [COMB_BEAT_W-1:0] lane_fifo_out_data;
-  wire lane_fifo_pop;
+  wire lane_head_pop;
+  wire lane_fifo_read;
 
   // verilator lint_off UNUSEDSIGNAL
   // Valid and ready tell all the lane needs of the FIFO
@@ -82,20 +83,42 @@ module bz_comb_lane (
       .fifo_in_ready(lane_fifo_in_ready),
       .fifo_in_data({s_tlast, s_tdata}),
       .fifo_out_valid(lane_fifo_out_valid),
-      .fifo_out_ready(lane_fifo_pop),
+      .fifo_out_ready(lane_fifo_read),
       .fifo_out_data(lane_fifo_out_data),
       .fifo_level(lane_fifo_level)
   );
 
-  assign lane_data = lane_fifo_out_data[BZ_RU_W-1:0];
-  assign lane_last = lane_fifo_out_data[COMB_BEAT_W-1];
+  // Head register. The header checks and the lockstep decision start from
+  // flops here rather than behind the FIFO's read multiplexer, which kept the
+  // block-context write from closing at 480 MHz.
+  reg lane_head_valid_q;
+  reg [COMB_BEAT_W-1:0] lane_head_q;
+
+  assign lane_fifo_read = lane_fifo_out_valid && (!lane_head_valid_q || lane_head_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_head_valid_q <= 1'b0;
+    end else if (!lane_head_valid_q || lane_head_pop) begin
+      lane_head_valid_q <= lane_fifo_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_fifo_read) begin
+      lane_head_q <= lane_fifo_out_data;
+    end
+  end
+
+  assign lane_data = lane_head_q[BZ_RU_W-1:0];
+  assign lane_last = lane_head_q[COMB_BEAT_W-1];
 
   // Frame position
   reg  lane_in_frame_q;
   reg  lane_discard_q;
 
-  wire lane_hdr = lane_fifo_out_valid && !lane_in_frame_q && !lane_discard_q;
-  assign lane_pay_valid = lane_fifo_out_valid && lane_in_frame_q && !lane_discard_q;
+  wire lane_hdr = lane_head_valid_q && !lane_in_frame_q && !lane_discard_q;
+  assign lane_pay_valid = lane_head_valid_q && lane_in_frame_q && !lane_discard_q;
 
   // Header fields
   wire [COMB_KIND_W-1:0] lane_kind = lane_data[COMB_KIND_W-1:0];
@@ -142,16 +165,16 @@ module bz_comb_lane (
 
   // A drop that meets the popped TLAST has nothing left to discard
   wire lane_drop_set = (lane_drop && !(lane_pop && lane_last)) || lane_self_drop;
-  wire lane_discard_pop = lane_discard_q && lane_fifo_out_valid;
+  wire lane_discard_pop = lane_discard_q && lane_head_valid_q;
 
-  assign lane_fifo_pop = lane_pop || lane_discard_pop;
+  assign lane_head_pop = lane_pop || lane_discard_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_in_frame_q <= 1'b0;
       lane_discard_q  <= 1'b0;
     end else begin
-      if (lane_fifo_pop) begin
+      if (lane_head_pop) begin
         lane_in_frame_q <= !lane_last;
       end
       if (lane_discard_pop && lane_last) begin
