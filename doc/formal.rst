@@ -10,9 +10,10 @@ rule of its own, and checks the properties as immediate assertions. The
 descriptor queue, the sequencer and the LLR FIFO are proved at their shipped
 sizes, because their sizes are fixed localparams. The flop FIFO is proved at
 a width of 4 bits and depths of 3 and 4, which covers both ways its pointers
-wrap.
+wrap. The combiner's progress bound is checked, not proved: a bounded model
+check covers every trace of 40 cycles from reset.
 
-``make formal`` runs the six SymbiYosys tasks below and fails when any of them
+``make formal`` runs the seven SymbiYosys tasks below and fails when any of them
 ends in anything but PASS. A failed, undecided or timed-out proof (240 s per
 task) is a failure. Each task writes ``build/formal/<file>@<task>.log`` and its
 working folder beside it, where a counterexample is left as ``trace.vcd`` or,
@@ -21,23 +22,28 @@ for a failed induction step, ``trace_induct.vcd``.
 Results
 -------
 
-Every proof is a full proof, either by property-directed reachability (abc
-pdr) or by k-induction at depth 6 (smtbmc with Yices). None is bounded. The
-times are the wall-clock seconds of each task in one serial ``make formal`` on
-the 8-core machine, which took 99 s in all (64 s with ``make -j8 formal``).
+Every proof but the combiner's is a full proof, either by property-directed
+reachability (abc pdr) or by k-induction at depth 6 (smtbmc with Yices). The
+combiner's task is a bounded model check (abc bmc3) at depth 40. The times are
+the wall-clock seconds of each task in one serial ``make formal`` on the 8-core
+machine, which took 99 s in all (64 s with ``make -j8 formal``) before the
+combiner's task was added. That task was timed on its own.
 
-======================= ================= ======================== ====== =============
-Task                    Module            Engine                   Kind   Result as run
-======================= ================= ======================== ====== =============
-bz_ctrl_queue@prove     bz_ctrl_queue     abc pdr                  full   proved, 10 s
-bz_fifo@depth3          bz_fifo, depth 3  abc pdr                  full   proved, 14 s
-bz_fifo@depth4          bz_fifo, depth 4  abc pdr                  full   proved, 1 s
-bz_seq@prove            bz_seq            smtbmc, k-induction 6    full   proved, 5 s
-bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full   proved, 2 s
-bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full   proved, 62 s
-======================= ================= ======================== ====== =============
+===================== ================ ===================== ======= ================
+Task                  Module           Engine                Kind    Result as run
+===================== ================ ===================== ======= ================
+bz_ctrl_queue@prove   bz_ctrl_queue    abc pdr               full    proved, 10 s
+bz_fifo@depth3        bz_fifo, depth 3 abc pdr               full    proved, 14 s
+bz_fifo@depth4        bz_fifo, depth 4 abc pdr               full    proved, 1 s
+bz_seq@prove          bz_seq           smtbmc, k-induction 6 full    proved, 5 s
+bz_demap_fifo@control bz_demap_fifo    smtbmc, k-induction 6 full    proved, 2 s
+bz_demap_fifo@order   bz_demap_fifo    smtbmc, k-induction 6 full    proved, 62 s
+bz_comb@progress      bz_comb          abc bmc3, depth 40    bounded no failure, 76 s
+===================== ================ ===================== ======= ================
 
-The combiner's frame-order rule was not attempted.
+Forty cycles are enough for skipped and short frames, erasures and absent
+units at every LATE_TIMEOUT from 0 to 3, but not for a frame of full length,
+which is 257 beats or more. The combiner's frame-order rule was not attempted.
 
 Properties
 ----------
@@ -89,6 +95,11 @@ word                                                              ``a_out_no_ove
 AXI4-Stream beat held while stalled              bz_demap_fifo    ``a_llr_stable``, ``a_d_valid``
 A beat leaves at its place in line, once and     bz_demap_fifo    ``a_d_track_inside``, ``a_d_track_beat``
 unchanged
+An awaited frame starts or is erased within      bz_comb          ``a_wait_progress``
+LATE_TIMEOUT + 2 cycles, sequencer stalls
+not counted
+A started frame beats or ends within             bz_comb          ``a_pay_progress``
+LATE_TIMEOUT + 1 cycles of its last beat
 ================================================ ================ ==========================================
 
 Harnesses
@@ -117,6 +128,12 @@ written to that address. A trace that writes it elsewhere is covered by another
 choice of address, so nothing is lost by this. The macro tiling inside the real
 ``bz_ram_sp`` is outside this proof.
 
+The combiner harness ``bz_comb_fv.sv`` runs the real lanes, skew FIFOs and
+datapath with free radio-unit streams. It reads the lane classification and
+the absent marks from inside ``bz_comb`` to tell when a frame is awaited, and
+counts the cycles until it starts or is erased, leaving out the cycles in which
+the sequencer has no z buffer or context slot for it.
+
 k-induction needs the properties to be inductive, so the sequencer and LLR
 FIFO harnesses carry helper assertions. They tie the harness records to the
 pass counters, the free pools and the issue pipeline of ``bz_seq``, and locate
@@ -143,6 +160,13 @@ bz_seq               ``dm_pass_done`` names a live context. A final pass is done
                      only after its last z and xbar read, and for the oldest block.
 bz_seq               The IDFT pops only issued subcarriers.
 bz_demap_fifo        The demapper never sends more beats than the FIFO holds (1,280).
+bz_comb              The descriptor queue holds up to four slots, hands the loader and
+                     the ingress the next slot in order and moves on the combiner's
+                     done pulses. Every slot has N = 64, one or two blocks and the same
+                     user mask and erase flag.
+bz_comb              LATE_TIMEOUT is constant, 0 to 3.
+bz_comb              The normalize path writes each subcarrier 5 cycles after it
+                     enters.
 ==================== ================================================================
 
 Simulation copies
@@ -174,4 +198,6 @@ bz_seq            issue ignores the IDFT credit                  credit at most 
 bz_demap_fifo     read allowed with a full output buffer         no overwrite
 bz_demap_fifo     wrong beat kept when a word completes          tracked beat
 bz_demap_fifo     read pointer wraps one word early              pointer range
+bz_comb           timer counts only while a unit shows the       wait bound, step 7
+                  awaited frame itself
 ================= ============================================== ==================

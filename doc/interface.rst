@@ -233,12 +233,23 @@ other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
 frame. A unit that has missed a frame is taken as absent. While it is absent,
 its next frame counts as late as soon as the other three have started theirs,
-without waiting for the timeout, and the mark clears when a frame of its own
-starts. A unit that never sends therefore erases every block until it appears,
+without waiting for the timeout. A unit that never sends therefore erases every block until it appears,
 and the other three keep flowing at line rate.
 
-The timer of a frame starts when the first unit's header for it reaches the
-head of that unit's skew FIFO. Units must send their frames in the same order.
+The combiner awaits one frame at a time, the next in queue order. The frame's
+timer starts in the first cycle in which some unit shows a header of that frame
+or of a later one at the head of its skew FIFO, or in which at most one unit is
+not marked absent. A unit is marked absent when a frame is erased while no
+header is at the head of its skew FIFO, and the mark clears as soon as one is.
+Once started, the timer runs until the frame starts or is erased, so the
+combiner starts or erases the awaited frame within LATE_TIMEOUT + 2 cycles of
+the timer's start, whatever the units send. Cycles in which the sequencer
+holds back a z buffer or a block context are not counted. After the frame has
+started, each beat follows the previous one within LATE_TIMEOUT + 1 cycles, or
+the frame is erased. When all four units are absent, nothing is waited for and
+each frame is erased as soon as it is awaited. Units must send their frames in
+the same order.
+
 A header of an unknown kind, or of a z frame whose block index is not below
 the slot's block count, counts as a framing error of that unit and its frame is
 discarded through TLAST. No block is erased for it.
