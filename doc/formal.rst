@@ -200,4 +200,5 @@ bz_demap_fifo     wrong beat kept when a word completes          tracked beat
 bz_demap_fifo     read pointer wraps one word early              pointer range
 bz_comb           timer counts only while a unit shows the       wait bound, step 7
                   awaited frame itself
+bz_comb           a payload gap is never late                    payload bound, step 7
 ================= ============================================== ==================

@@ -135,6 +135,48 @@ mf_blk_ctx                    71     block context (BZ_C_* fields)
 mf_blk_zbuf                   2      its z buffer (don't care when erased)
 ============================= ====== ==============================================
 
+Radio-unit combiner
+-------------------
+
+In the distributed build ``bz_comb`` takes the place of the channel unit's
+front end and of the matched filter. Each radio unit has a lane
+(``bz_comb_lane``) with a 32-beat skew FIFO and a head register behind it. The
+lane compares the header at its head with two cursors, the loader's slot for G
+frames and the ingress slot and block for z frames, and reports whether it
+shows the awaited frame (hit), a later one (past), or one to discard by
+itself. A frame is awaited from the first cycle in which a lane shows it or a
+later one, or in which at most one unit is not marked absent. The alignment
+then waits, popping all four lanes in lockstep once they all show the frame,
+or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
+a later frame or is absent. The lateness and payload-gap counters are compared
+on their next values, so the expiry decision starts from flops.
+
+The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
+stages:
+
+===== ============================================================================
+Stage Work
+===== ============================================================================
+1     the beat of the four units and each unit's previous beat
+2     G: the up to four fields that end in this beat, cut from the two beats, and
+      at the first beat of a subcarrier ``E(k)`` and the four shifts
+      ``E(k) - e_r(k)``. z: four 16-bit values and the frame's shifts
+3     each value doubled and shifted right, z reads its subcarrier's G exponent
+4     round half up
+5     sum of the four units, 20 bits
+6     G: sum times ``2^E(k)``, saturated to 33 bits. z: aligned to ``s + 1``
+7     G: the entry is stored at its place in the subcarrier. z: two users a beat
+===== ============================================================================
+
+A G field spans at most two beats, so the diagonals (17 bits) and off-diagonal
+parts (18 bits) are cut from the current and previous beat by a multiplexer
+on the beat index. Every subcarrier's 64 values leave stage 7 together with
+its index, and ``bz_chan_norm`` takes them at 33 bits (``NORM_ACC_W``). The
+saturation loses nothing, because at ``s = 15`` any entry of 2^32 or more
+already gives a saturated mantissa. G sums leave seven cycles after the
+subcarrier's last beat, and the loader reports the slot once the last
+subcarrier has been written.
+
 Pass pipeline
 -------------
 
@@ -312,8 +354,8 @@ LLR FIFO                       1,280 beats, in 320 words of four beats. A final
                                pass at N = 256 and 256-QAM reserves up to 1,042.
 IDFT input buffer              64 subcarriers
 Antenna input buffer           16 beats
-Radio-unit skew FIFOs          32 beats each, enough for the combiner's slot
-                               turnaround at line rate
+Radio-unit skew FIFOs          32 beats and a head register each, enough for
+                               the combiner's slot turnaround at line rate
 ============================== ===================================================
 
 Top level
