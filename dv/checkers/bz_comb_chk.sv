@@ -54,7 +54,8 @@ module bz_comb_chk (
     lane_g_past,
     lane_z_hit,
     lane_z_past,
-    lane_pay_valid
+    lane_pay_valid,
+    lane_discarding
 );
 
   `include "bz_defs.vh"
@@ -115,6 +116,7 @@ module bz_comb_chk (
   input logic [BZ_NRU-1:0] lane_z_hit;
   input logic [BZ_NRU-1:0] lane_z_past;
   input logic [BZ_NRU-1:0] lane_pay_valid;
+  input logic [BZ_NRU-1:0] lane_discarding;
 
   logic [BZ_NZBUF-1:0] owned_q;
   logic [BZ_BLK_W-1:0] next_blk_q;
@@ -174,41 +176,63 @@ module bz_comb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       al_wait |-> (al_kind_z ? in_open : !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag));
 
-  // Progress. The next frame is awaited once a unit shows it or a later one,
-  // or once at most one unit is not absent. From then on it starts or is
-  // erased within LATE_TIMEOUT + 2 cycles, not counting cycles in which the
-  // sequencer holds back a z buffer or a context slot, and a started frame
-  // beats or ends within LATE_TIMEOUT + 1 cycles of its last beat.
+  // Progress. The next frame is awaited from the first cycle in which a unit
+  // shows it or a later one, or in which at most one unit is not absent. It
+  // starts or is erased within 18N + 1 + LATE_TIMEOUT + 3 cycles of that
+  // cycle, and within LATE_TIMEOUT + 2 cycles of the first cycle in which a
+  // unit shows it, a unit shows a later one while no lane discards, or at
+  // most one unit is not absent. Cycles in which the sequencer holds back a
+  // z buffer or a context slot are not counted. A started frame beats or ends
+  // within LATE_TIMEOUT + 1 cycles of its last beat.
   localparam integer WAIT_W = BZ_CNT_W + 2;
 
   logic [BZ_NRU-1:0] present;
   logic g_next;
-  logic reached;
+  logic kind_z;
+  logic waiting;
+  logic [BZ_NRU-1:0] shows;
+  logic [BZ_NRU-1:0] ahead;
   logic alone;
   logic awaited;
+  logic quick;
   logic held;
   logic beat;
+  logic [1:0] ncode;
+  logic [WAIT_W-1:0] age_max;
   logic [WAIT_W-1:0] wait_q;
+  logic [WAIT_W-1:0] quick_q;
   logic [WAIT_W-1:0] stall_q;
 
   assign present = ~absent;
   assign g_next = !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag;
-  assign reached = in_open ? |(lane_z_hit | lane_z_past) : g_next && |(lane_g_hit | lane_g_past);
-  assign alone = (in_open || g_next) && (present & (present - 1'b1)) == '0;
-  assign awaited = !al_wait && !al_pay && (reached || alone);
+  assign kind_z = al_wait ? al_kind_z : in_open;
+  assign waiting = al_wait || (!al_pay && (in_open || g_next));
+  assign shows = kind_z ? lane_z_hit : lane_g_hit;
+  assign ahead = kind_z ? lane_z_past : lane_g_past;
+  assign alone = (present & (present - 1'b1)) == '0;
+  assign awaited = waiting && ((|(shows | ahead)) || alone);
+  assign quick = waiting && ((|shows) || ((|ahead) && !(|lane_discarding)) || alone);
   assign held = al_wait && al_kind_z &&
       !(ctx_push_ready && (ctrl_in_erased || spare_valid || seq_zb_free));
   assign beat = al_pay && (&lane_pay_valid);
+  assign ncode = kind_z ? ctrl_in_desc[BZ_D_NCODE_LSB+:2] : ctrl_ld_desc[BZ_D_NCODE_LSB+:2];
+  assign age_max = WAIT_W'(18 * 64 + 1) + (WAIT_W'(18 * 64) << ncode) - WAIT_W'(18 * 64);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q  <= '0;
+      quick_q <= '0;
       stall_q <= '0;
     end else begin
-      if (al_start || al_expire || !(awaited || al_wait)) begin
+      if (al_start || al_expire || !(awaited || (al_wait && wait_q != '0))) begin
         wait_q <= '0;
       end else if (!held && !(&wait_q)) begin
         wait_q <= wait_q + 1'b1;
+      end
+      if (al_start || al_expire || !(quick || (al_wait && quick_q != '0))) begin
+        quick_q <= '0;
+      end else if (!held && !(&quick_q)) begin
+        quick_q <= quick_q + 1'b1;
       end
       if (!al_pay || beat) begin
         stall_q <= '0;
@@ -220,7 +244,11 @@ module bz_comb_chk (
 
   a_wait_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      al_wait |-> wait_q <= WAIT_W'(late_timeout) + 2'd2);
+      al_wait |-> wait_q <= age_max + WAIT_W'(late_timeout) + 2'd3);
+
+  a_wait_quick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      al_wait |-> quick_q <= WAIT_W'(late_timeout) + 2'd2);
 
   a_pay_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -348,5 +376,6 @@ bind bz_comb bz_comb_chk u_bz_comb_chk (
     .lane_g_past(comb_lane_g_past),
     .lane_z_hit(comb_lane_z_hit),
     .lane_z_past(comb_lane_z_past),
-    .lane_pay_valid(comb_lane_pay_valid)
+    .lane_pay_valid(comb_lane_pay_valid),
+    .lane_discarding(comb_lane_discarding)
 );

@@ -196,39 +196,57 @@ module bz_comb_fv (
       .comb_blk_zbuf(blk_zbuf)
   );
 
-  // The next frame is awaited once a unit shows it or a later one, or at
-  // most one unit is not absent. Cycles in which the sequencer holds back a
-  // z buffer or a context slot do not count.
+  // The next frame is awaited from the first cycle in which a unit shows it
+  // or a later one, or in which at most one unit is not absent. The quick
+  // count starts when a unit shows it, a unit shows a later one while no lane
+  // discards, or at most one unit is not absent. Cycles in which the
+  // sequencer holds back a z buffer or a context slot do not count.
+  localparam integer AGE_MAX = 18 * 64 + 1;
+
   logic [1:0] al_state;
   logic [BZ_NRU-1:0] present;
   logic g_next;
-  logic reached;
+  logic kind_z;
+  logic waiting;
+  logic [BZ_NRU-1:0] shows;
+  logic [BZ_NRU-1:0] ahead;
   logic alone;
   logic awaited;
+  logic quick;
   logic held;
   logic beat;
+  logic leave;
 
   assign al_state = dut.comb_al_state_q;
   assign present = ~dut.comb_absent_q;
   assign g_next = !dut.comb_in_open && dut.comb_ld_open && dut.comb_ld_tag_q == dut.comb_in_tag_q;
-  assign reached = dut.comb_in_open ? |(dut.comb_lane_z_hit | dut.comb_lane_z_past) :
-      g_next && |(dut.comb_lane_g_hit | dut.comb_lane_g_past);
-  assign alone = (dut.comb_in_open || g_next) && (present & (present - 1'b1)) == '0;
-  assign awaited = (al_state == COMB_AL_IDLE) && (reached || alone);
+  assign kind_z = (al_state == COMB_AL_WAIT) ? dut.comb_al_kind_z_q : dut.comb_in_open;
+  assign waiting = (al_state == COMB_AL_WAIT) ||
+      (al_state == COMB_AL_IDLE && (dut.comb_in_open || g_next));
+  assign shows = kind_z ? dut.comb_lane_z_hit : dut.comb_lane_g_hit;
+  assign ahead = kind_z ? dut.comb_lane_z_past : dut.comb_lane_g_past;
+  assign alone = (present & (present - 1'b1)) == '0;
+  assign awaited = waiting && ((|(shows | ahead)) || alone);
+  assign quick = waiting && ((|shows) || ((|ahead) && !(|dut.comb_lane_discarding)) || alone);
   assign held = (al_state == COMB_AL_WAIT) && dut.comb_al_kind_z_q &&
       !(dut.comb_ctxq_in_ready && (erased_q || dut.comb_spare_valid_q || zb_free));
   assign beat = (al_state == COMB_AL_PAY) && &dut.comb_lane_pay_valid;
+  assign leave = dut.comb_start || dut.comb_expire;
 
-  logic [4:0] wait_q;
-  logic [4:0] stall_q;
+  logic [11:0] wait_q;
+  logic [11:0] quick_q;
+  logic [11:0] stall_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q  <= '0;
+      quick_q <= '0;
       stall_q <= '0;
     end else begin
-      if (dut.comb_start || dut.comb_expire || (!awaited && al_state != COMB_AL_WAIT)) wait_q <= '0;
+      if (leave || !(awaited || (al_state == COMB_AL_WAIT && wait_q != '0))) wait_q <= '0;
       else if (!held && wait_q != '1) wait_q <= wait_q + 1'b1;
+      if (leave || !(quick || (al_state == COMB_AL_WAIT && quick_q != '0))) quick_q <= '0;
+      else if (!held && quick_q != '1) quick_q <= quick_q + 1'b1;
       if (al_state != COMB_AL_PAY || beat) stall_q <= '0;
       else if (stall_q != '1) stall_q <= stall_q + 1'b1;
     end
@@ -236,7 +254,8 @@ module bz_comb_fv (
 
   always_comb begin
     if (rst_n && started) begin
-      assert (al_state != COMB_AL_WAIT || wait_q <= timeout_q + 5'd2);
+      assert (al_state != COMB_AL_WAIT || wait_q <= AGE_MAX + timeout_q + 3);
+      assert (al_state != COMB_AL_WAIT || quick_q <= timeout_q + 2);
       assert (al_state != COMB_AL_PAY || stall_q <= timeout_q);
     end
   end

@@ -149,6 +149,7 @@ module bz_comb (
   wire [BZ_NRU*BZ_RU_W-1:0] comb_lane_data;
   wire [BZ_NRU-1:0] comb_lane_last;
   wire [BZ_NRU-1:0] comb_lane_bad;
+  wire [BZ_NRU-1:0] comb_lane_discarding;
 
   generate
     for (gr = 0; gr < BZ_NRU; gr = gr + 1) begin : g_lane
@@ -176,7 +177,8 @@ module bz_comb (
           .lane_pay_valid(comb_lane_pay_valid[gr]),
           .lane_data(comb_lane_data[gr*BZ_RU_W+:BZ_RU_W]),
           .lane_last(comb_lane_last[gr]),
-          .lane_bad(comb_lane_bad[gr])
+          .lane_bad(comb_lane_bad[gr]),
+          .lane_discarding(comb_lane_discarding[gr])
       );
     end
   endgenerate
@@ -186,6 +188,9 @@ module bz_comb (
   reg comb_al_kind_z_q;
   reg [BZ_CNT_W-1:0] comb_al_timer_q;
   reg comb_timeout_q;
+  reg [COMB_AGE_W-1:0] comb_age_q;
+  reg comb_aged_q;
+  reg comb_go_q;
   reg comb_all_hit_q;
   reg [BZ_NRU-1:0] comb_absent_q;
   reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_exp_q;
@@ -210,9 +215,7 @@ module bz_comb (
   // still on time would be counted late for it.
   //
   // The next frame is awaited once a unit has reached or passed it, or once at
-  // most one unit is not absent, since that unit alone can then be late. The
-  // timer runs through the whole wait, so a unit that stays silent after
-  // reset cannot hold the others back.
+  // most one unit is not absent, since that unit alone can then be late.
   wire [BZ_NRU-1:0] comb_present = ~comb_absent_q;
   wire comb_few_present = ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
   wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
@@ -221,6 +224,32 @@ module bz_comb (
   wire [BZ_NRU-1:0] comb_hit = comb_al_kind_z_q ? comb_lane_z_hit : comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_past = comb_al_kind_z_q ? comb_lane_z_past : comb_lane_g_past;
   wire comb_all_hit = &comb_hit;
+
+  // Timer start. A unit that shows the frame starts it at once. A unit ahead
+  // starts it only while no lane is discarding, because the others may still
+  // be draining a frame that a late unit skipped, and in any case once a
+  // whole G frame's time has passed. A lone unit that is not absent starts it
+  // too. Once started the timer runs until the frame starts or is erased, so
+  // a unit that stays silent cannot hold the others back.
+  reg [COMB_AGE_W-1:0] comb_age_max;
+
+  always @(*) begin
+    case (comb_al_kind_z_q ? comb_in_ncode : comb_ld_ncode_q)
+      BZ_N64:  comb_age_max = COMB_AGE_N64;
+      BZ_N128: comb_age_max = COMB_AGE_N128;
+      default: comb_age_max = COMB_AGE_N256;
+    endcase
+  end
+
+  wire comb_any_past = |comb_past;
+  wire comb_discarding = |comb_lane_discarding;
+  wire comb_timer_go = comb_go_q || (comb_al_timer_q != {BZ_CNT_W{1'b0}}) || (|comb_hit) ||
+      (comb_any_past && !comb_discarding) || comb_aged_q || comb_few_present;
+
+  // The same start, seen in the idle cycle that opens the wait
+  wire comb_idle_go = comb_z_cand ?
+      ((|comb_lane_z_hit) || ((|comb_lane_z_past) && !comb_discarding) || comb_few_present) :
+      ((|comb_lane_g_hit) || ((|comb_lane_g_past) && !comb_discarding) || comb_few_present);
 
   // A lane that shows a later frame will never send this one, and an absent
   // lane is not waited for, so once every lane is one of these or shows the
@@ -238,7 +267,7 @@ module bz_comb (
   reg [BZ_CNT_W-1:0] comb_al_timer_next;
 
   always @(*) begin
-    if (!comb_al_wait) begin
+    if (!comb_al_wait || !comb_timer_go) begin
       comb_al_timer_next = {BZ_CNT_W{1'b0}};
     end else if (&comb_al_timer_q) begin
       comb_al_timer_next = comb_al_timer_q;
@@ -329,6 +358,9 @@ module bz_comb (
       comb_al_kind_z_q <= 1'b0;
       comb_al_timer_q <= {BZ_CNT_W{1'b0}};
       comb_timeout_q <= 1'b0;
+      comb_age_q <= {COMB_AGE_W{1'b0}};
+      comb_aged_q <= 1'b0;
+      comb_go_q <= 1'b0;
       comb_all_hit_q <= 1'b0;
       comb_absent_q <= {BZ_NRU{1'b0}};
       comb_exp_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
@@ -357,11 +389,23 @@ module bz_comb (
       // The comparison is made on the timer's next value, so the expiry
       // logic starts from a flop. A new LATE_TIMEOUT acts one cycle late.
       comb_timeout_q <= (comb_al_timer_next >= ctrl_late_timeout);
+
+      // Cycles since a later frame first showed during this wait
+      if (!comb_al_wait) begin
+        comb_age_q  <= {COMB_AGE_W{1'b0}};
+        comb_aged_q <= 1'b0;
+      end else if (comb_any_past || (comb_age_q != {COMB_AGE_W{1'b0}})) begin
+        if (!comb_aged_q) begin
+          comb_age_q <= comb_age_q + 1'b1;
+        end
+        comb_aged_q <= comb_aged_q || (comb_age_q == comb_age_max);
+      end
       comb_gap_over_q <= comb_gap_over_next;
 
       case (comb_al_state_q)
         COMB_AL_IDLE: begin
           comb_al_timer_q <= {BZ_CNT_W{1'b0}};
+          comb_go_q <= comb_idle_go;
           if (comb_z_cand) begin
             comb_al_kind_z_q <= 1'b1;
             comb_al_state_q  <= COMB_AL_WAIT;

@@ -51,6 +51,13 @@ localparam [1:0] COMB_IN_SLOT = 2'd0;
 localparam [1:0] COMB_IN_OPEN = 2'd1;
 localparam [1:0] COMB_IN_CLOSE = 2'd2;
 
+// A later frame starts the timer of the awaited one after at most one G frame
+// at line rate, 18N + 1 cycles
+localparam integer COMB_AGE_W = 13;
+localparam [COMB_AGE_W-1:0] COMB_AGE_N64 = 13'd1153;
+localparam [COMB_AGE_W-1:0] COMB_AGE_N128 = 13'd2305;
+localparam [COMB_AGE_W-1:0] COMB_AGE_N256 = 13'd4609;
+
 // Lockstep alignment
 localparam [1:0] COMB_AL_IDLE = 2'd0;
 localparam [1:0] COMB_AL_WAIT = 2'd1;

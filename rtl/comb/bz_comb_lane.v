@@ -27,7 +27,8 @@ module bz_comb_lane (
     lane_pay_valid,
     lane_data,
     lane_last,
-    lane_bad
+    lane_bad,
+    lane_discarding
 );
 
   `include "bz_defs.vh"
@@ -57,6 +58,7 @@ module bz_comb_lane (
   output wire [BZ_RU_W-1:0] lane_data;
   output wire lane_last;
   output wire lane_bad;
+  output wire lane_discarding;
 
   // Skew FIFO
   wire lane_fifo_in_ready;
@@ -168,6 +170,7 @@ module bz_comb_lane (
   wire lane_discard_pop = lane_discard_q && lane_head_valid_q;
 
   assign lane_head_pop = lane_pop || lane_discard_pop;
+  assign lane_discarding = lane_discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
