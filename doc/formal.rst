@@ -41,9 +41,11 @@ bz_demap_fifo@order   bz_demap_fifo    smtbmc, k-induction 6 full    proved, 62 
 bz_comb@progress      bz_comb          abc bmc3, depth 40    bounded no failure, 76 s
 ===================== ================ ===================== ======= ================
 
-Forty cycles are enough for skipped and short frames, erasures and absent
-units at every LATE_TIMEOUT from 0 to 3, but not for a frame of full length,
-which is 257 beats or more. The combiner's frame-order rule was not attempted.
+Forty cycles are enough for skipped and short frames, discards, erasures and
+absent units at every LATE_TIMEOUT from 0 to 3, but not for a frame of full
+length, which is 321 beats or more, nor for the ``18N + 1`` cycles after which
+a later frame starts the timer during a discard. That last start is checked in
+simulation only. The combiner's frame-order rule was not attempted.
 
 Properties
 ----------
@@ -96,8 +98,12 @@ AXI4-Stream beat held while stalled              bz_demap_fifo    ``a_llr_stable
 A beat leaves at its place in line, once and     bz_demap_fifo    ``a_d_track_inside``, ``a_d_track_beat``
 unchanged
 An awaited frame starts or is erased within      bz_comb          ``a_wait_progress``
-LATE_TIMEOUT + 2 cycles, sequencer stalls
-not counted
+18N + 1 + LATE_TIMEOUT + 3 cycles, sequencer
+stalls not counted
+It does so within LATE_TIMEOUT + 2 cycles of a   bz_comb          ``a_wait_quick``
+unit showing it, of a unit showing a later one
+while no lane discards, or of at most one unit
+not being absent
 A started frame beats or ends within             bz_comb          ``a_pay_progress``
 LATE_TIMEOUT + 1 cycles of its last beat
 ================================================ ================ ==========================================
@@ -198,7 +204,7 @@ bz_seq            issue ignores the IDFT credit                  credit at most 
 bz_demap_fifo     read allowed with a full output buffer         no overwrite
 bz_demap_fifo     wrong beat kept when a word completes          tracked beat
 bz_demap_fifo     read pointer wraps one word early              pointer range
-bz_comb           timer counts only while a unit shows the       wait bound, step 7
-                  awaited frame itself
+bz_comb           timer starts only when a unit shows the        quick wait bound,
+                  awaited frame itself                           step 7
 bz_comb           a payload gap is never late                    payload bound, step 7
 ================= ============================================== ==================

@@ -175,21 +175,17 @@ Bits         Field     Meaning
 1:0          kind      0: partial G of a slot, 1: partial z of a block
 7:4          slot tag
 11:8         block     block index (z frames, zero in G frames)
-20:16        exponent  z frames: the block exponent ``e_r``, 0 to 31.
-                       G frames: zero, not used
+20:16        exponent  zero, not used
 63:21        zero
 ============ ========= =====================================================
 
-A z frame holds ``z[u]`` for ``k = 0 .. N-1`` and ``u = 0 .. 7``, two users
-per beat, ``4N`` beats. Each beat carries two complex values, I16 at bits
-15..0 and Q16 at 31..16 for the first and the same at 47..32 and 63..48 for the
-second. A value is ``mantissa * 2^e_r``.
-
-A G frame holds the partial Gram matrix of every subcarrier in block floating
-point with one exponent per subcarrier, the format that G has everywhere else
-in the design. Subcarrier ``k`` takes 18 beats, ``18N`` beats in all. We read
-the 18 beats of one subcarrier as one 1,152-bit word ``W``, beat ``j`` being
-bits ``64j+63 .. 64j``:
+Both kinds carry block floating point with one exponent per subcarrier, the
+format that G has everywhere else in the design. A G frame holds the partial
+Gram matrix of every subcarrier, 18 beats per subcarrier and ``18N`` beats in
+all. A z frame holds the partial ``z[u]`` of every subcarrier, 5 beats per
+subcarrier and ``5N`` beats in all. We read the beats of one subcarrier ``k``
+as one word ``W`` (1,152 bits for G, 320 bits for z), beat ``j`` being bits
+``64j+63 .. 64j``. The G word is:
 
 ================== ============ ==============================================
 Bits of W          Field        Meaning
@@ -203,26 +199,36 @@ Bits of W          Field        Meaning
 36o+179 .. 36o+162 imaginary o  the same, imaginary part
 ================== ============ ==============================================
 
+The z word is:
+
+================== ============ ==============================================
+Bits of W          Field        Meaning
+================== ============ ==============================================
+4:0                exponent     ``e_r(k)``, 0 to 31
+7:5                zero
+36u+25 .. 36u+8    real u       ``z[u]`` mantissa, signed 18 bits, u = 0 .. 7
+36u+43 .. 36u+26   imaginary u  the same, imaginary part
+319:296            zero
+================== ============ ==============================================
+
 A value is ``mantissa * 2^e_r(k)``. The exponent comes in the subcarrier's
 first beat, so the combiner knows all four units' exponents before their
 entries arrive. A radio unit picks ``e_r(k)`` as it likes. The reference
-model takes the smallest exponent at which every rounded diagonal fits 17
-unsigned bits and every rounded off-diagonal part fits 18 signed bits.
+model takes the smallest exponent at which every rounded G diagonal fits 17
+unsigned bits and every other rounded part fits 18 signed bits.
 
 A unit sends slot S's G frame after its last z frame of slot S-1 and before
-its first z frame of slot S. At N = 256 the G frame is 4,609 beats long and
-the gap between two z frames paced at the block period is 3,475 beats, so the
-slot's first z frame starts up to 1,134 cycles late. The latency target
-allows for this.
+its first z frame of slot S. At N = 256 the G frame is 4,609 beats long, a z
+frame 1,281 beats, and the gap between two z frames paced at the block period
+of 4,500 cycles is 3,219 beats, so the slot's first z frame starts up to 1,390
+cycles late. The latency target allows for this.
 
 The combiner pops the four units in lockstep when their next frames have the
-same kind, slot and block. It shifts each mantissa right to the largest of the
-four exponents with ``rnd``, sums them and hands the result on to the block
-exponent and z scaling of the central build (the partial values of the four
-units together form G and z of all 64 antennas). For a z frame the four
-exponents are the frames' ``e_r``. For a G frame they are the four
-``e_r(k)`` of each subcarrier, so every subcarrier is aligned on its own:
-with ``E(k) = max over r of e_r(k)`` the combined entry is
+same kind, slot and block. For every subcarrier it shifts each mantissa right
+to the largest of the four exponents with ``rnd``, sums them and hands the
+result on to the block exponent and z scaling of the central build (the
+partial values of the four units together form G and z of all 64 antennas).
+With ``E(k) = max over r of e_r(k)`` the combined entry is
 ``(sum over r of rnd(m_r, E(k) - e_r(k))) * 2^E(k)``.
 
 A unit is late when its frame for the slot and block that the others have
@@ -233,22 +239,33 @@ other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
 frame. A unit that has missed a frame is taken as absent. While it is absent,
 its next frame counts as late as soon as the other three have started theirs,
-without waiting for the timeout. A unit that never sends therefore erases every block until it appears,
-and the other three keep flowing at line rate.
+without waiting for the timeout. A unit that never sends therefore erases
+every block until it appears, and the other three keep flowing at line rate.
 
 The combiner awaits one frame at a time, the next in queue order. The frame's
-timer starts in the first cycle in which some unit shows a header of that frame
-or of a later one at the head of its skew FIFO, or in which at most one unit is
-not marked absent. A unit is marked absent when a frame is erased while no
-header is at the head of its skew FIFO, and the mark clears as soon as one is.
-Once started, the timer runs until the frame starts or is erased, so the
-combiner starts or erases the awaited frame within LATE_TIMEOUT + 2 cycles of
-the timer's start, whatever the units send. Cycles in which the sequencer
-holds back a z buffer or a block context are not counted. After the frame has
-started, each beat follows the previous one within LATE_TIMEOUT + 1 cycles, or
-the frame is erased. When all four units are absent, nothing is waited for and
-each frame is erased as soon as it is awaited. Units must send their frames in
-the same order.
+timer starts in the first cycle in which one of these holds:
+
+* some unit shows a header of that frame at the head of its skew FIFO,
+* some unit shows a header of a later frame and no unit is discarding a frame,
+* ``18N + 1`` cycles have passed since a header of a later frame first showed,
+  which is the longest a discard lasts at line rate,
+* at most one unit is not marked absent.
+
+A unit is marked absent when a frame is erased while no header is at the head
+of its skew FIFO, and the mark clears as soon as one is. Once started, the
+timer runs until the frame starts or is erased. Units that are still draining
+a frame of a skipped slot are therefore not counted late because another unit
+came back early. The combiner starts or erases the awaited frame within
+``18N + 1 + LATE_TIMEOUT + 3`` cycles of the first cycle in which a unit shows
+a header of it or of a later frame, or in which at most one unit is not
+absent, whatever the units send. When the first, second or fourth condition
+starts the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
+of that cycle. Cycles in
+which the sequencer holds back a z buffer or a block context are not counted.
+After the frame has started, each beat follows the previous one within
+LATE_TIMEOUT + 1 cycles, or the frame is erased. When all four units are
+absent, nothing is waited for and each frame is erased as soon as it is
+awaited. Units must send their frames in the same order.
 
 A header of an unknown kind, or of a z frame whose block index is not below
 the slot's block count, counts as a framing error of that unit and its frame is

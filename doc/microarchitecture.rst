@@ -148,8 +148,11 @@ itself. A frame is awaited from the first cycle in which a lane shows it or a
 later one, or in which at most one unit is not marked absent. The alignment
 then waits, popping all four lanes in lockstep once they all show the frame,
 or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
-a later frame or is absent. The lateness and payload-gap counters are compared
-on their next values, so the expiry decision starts from flops.
+a later frame or is absent. The timer starts under the rules of the interface
+specification. Its hold during a discard looks at each lane's discard flag,
+and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
+and payload-gap counters are compared on their next values, so the expiry
+decision starts from flops.
 
 The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
 stages:
@@ -158,20 +161,23 @@ stages:
 Stage Work
 ===== ============================================================================
 1     the beat of the four units and each unit's previous beat
-2     G: the up to four fields that end in this beat, cut from the two beats, and
+2     the up to four fields that end in this beat, cut from the two beats, and
       at the first beat of a subcarrier ``E(k)`` and the four shifts
-      ``E(k) - e_r(k)``. z: four 16-bit values and the frame's shifts
+      ``E(k) - e_r(k)``
 3     each value doubled and shifted right, z reads its subcarrier's G exponent
 4     round half up
 5     sum of the four units, 20 bits
-6     G: sum times ``2^E(k)``, saturated to 33 bits. z: aligned to ``s + 1``
-7     G: the entry is stored at its place in the subcarrier. z: two users a beat
+6     G: sum times ``2^E(k)``, saturated to 33 bits. z: shifted by
+      ``s + 1 - E(k)``, saturated when shifted left
+7     every value is stored at its place in the subcarrier, z rounded and
+      saturated to 18 bits
 ===== ============================================================================
 
-A G field spans at most two beats, so the diagonals (17 bits) and off-diagonal
-parts (18 bits) are cut from the current and previous beat by a multiplexer
-on the beat index. Every subcarrier's 64 values leave stage 7 together with
-its index, and ``bz_chan_norm`` takes them at 33 bits (``NORM_ACC_W``). The
+A field spans at most two beats, so the G diagonals (17 bits), the G
+off-diagonal parts and the z parts (18 bits) are cut from the current and
+previous beat by a multiplexer on the beat index. A subcarrier's 64 G values
+leave stage 7 together with its index, and ``bz_chan_norm`` takes them at 33
+bits (``NORM_ACC_W``). Its 16 z values are written as one z buffer word. The
 saturation loses nothing, because at ``s = 15`` any entry of 2^32 or more
 already gives a saturated mantissa. G sums leave seven cycles after the
 subcarrier's last beat, and the loader reports the slot once the last

@@ -139,7 +139,6 @@ module bz_comb (
   // Lanes
   reg [BZ_NRU-1:0] comb_lane_pop;
   reg [BZ_NRU-1:0] comb_lane_drop;
-  wire [BZ_NRU*BZ_RU_EXP_W-1:0] comb_lane_exp;
   wire [BZ_NRU-1:0] comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_lane_g_past;
   wire [BZ_NRU-1:0] comb_lane_z_hit;
@@ -168,7 +167,6 @@ module bz_comb (
           .lane_in_nblk(comb_in_nblk),
           .lane_pop(comb_lane_pop[gr]),
           .lane_drop(comb_lane_drop[gr]),
-          .lane_exp(comb_lane_exp[gr*BZ_RU_EXP_W+:BZ_RU_EXP_W]),
           .lane_g_hit(comb_lane_g_hit[gr]),
           .lane_g_past(comb_lane_g_past[gr]),
           .lane_z_hit(comb_lane_z_hit[gr]),
@@ -193,9 +191,6 @@ module bz_comb (
   reg comb_go_q;
   reg comb_all_hit_q;
   reg [BZ_NRU-1:0] comb_absent_q;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_exp_q;
-  reg [BZ_RU_EXP_W-1:0] comb_emax_q;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_shift_q;
   reg [COMB_J_W-1:0] comb_j_q;
   reg [COMB_K_W-1:0] comb_k_q;
   reg [BZ_NRU*BZ_CNT_W-1:0] comb_gap_q;
@@ -276,22 +271,6 @@ module bz_comb (
     end
   end
 
-  // Frame exponent
-  reg [BZ_RU_EXP_W-1:0] comb_emax;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_shift;
-
-  always @(*) begin
-    comb_emax = {BZ_RU_EXP_W{1'b0}};
-    for (r = 0; r < BZ_NRU; r = r + 1) begin
-      if (comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W] > comb_emax) begin
-        comb_emax = comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W];
-      end
-    end
-    for (r = 0; r < BZ_NRU; r = r + 1) begin
-      comb_shift[r*BZ_RU_EXP_W+:BZ_RU_EXP_W] = comb_emax - comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W];
-    end
-  end
-
   // Payload position
   reg [COMB_K_W-1:0] comb_k_last;
   wire [1:0] comb_ncode = comb_al_kind_z_q ? comb_in_ncode : comb_ld_ncode_q;
@@ -363,9 +342,6 @@ module bz_comb (
       comb_go_q <= 1'b0;
       comb_all_hit_q <= 1'b0;
       comb_absent_q <= {BZ_NRU{1'b0}};
-      comb_exp_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
-      comb_emax_q <= {BZ_RU_EXP_W{1'b0}};
-      comb_shift_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
       comb_j_q <= {COMB_J_W{1'b0}};
       comb_k_q <= {COMB_K_W{1'b0}};
       comb_gap_q <= {(BZ_NRU * BZ_CNT_W) {1'b0}};
@@ -378,7 +354,6 @@ module bz_comb (
       comb_ev_late <= {BZ_NRU{1'b0}};
       comb_ev_frame <= {BZ_NRU{1'b0}};
     end else begin
-      comb_exp_q <= comb_lane_exp;
       comb_all_hit_q <= comb_al_wait && comb_all_hit;
       comb_ev_late <= ({BZ_NRU{comb_expire}} & ~comb_hit) | comb_gap_late;
       comb_ev_frame <= ({BZ_NRU{comb_start}} & comb_lane_last) | comb_len_err | comb_lane_bad;
@@ -430,8 +405,6 @@ module bz_comb (
       endcase
 
       if (comb_start) begin
-        comb_emax_q <= comb_emax;
-        comb_shift_q <= comb_shift;
         comb_j_q <= {COMB_J_W{1'b0}};
         comb_k_q <= {COMB_K_W{1'b0}};
         comb_gap_q <= {(BZ_NRU * BZ_CNT_W) {1'b0}};
@@ -600,8 +573,6 @@ module bz_comb (
       .dp_in_k(comb_k_q),
       .dp_in_zbuf(comb_zbuf_q),
       .dp_in_gbuf(ctrl_in_gbuf),
-      .dp_in_emax(comb_emax_q),
-      .dp_in_shift(comb_shift_q),
       .dp_in_data(comb_lane_data),
       .dp_out_end(comb_dp_end),
       .dp_g_busy(comb_g_busy),

@@ -10,32 +10,34 @@ localparam integer COMB_FIFO_AW = 5;
 // Frame header and payload
 localparam integer COMB_KIND_W = 2;
 localparam integer COMB_VAL_W = 18;
-localparam integer COMB_ZVAL_W = 16;
 localparam integer COMB_NVAL = 4;
 localparam integer COMB_HALF_W = COMB_VAL_W + 1;
 localparam integer COMB_SUM_W = COMB_VAL_W + 2;
 localparam integer COMB_WIDE_W = COMB_SUM_W + 31;
-localparam integer COMB_ZSUM_W = COMB_ZVAL_W + 2;
 // Combined G entries handed to the normalize path. At s = 15 every value
 // beyond 33 signed bits gives a saturated mantissa, so we saturate to 33 bits
 // and lose nothing. At 32 bits sums between 2^31 and 2^32 would be cut short.
 localparam integer COMB_G_W = BZ_GACC_W + 1;
-localparam integer COMB_ZHALF_W = BZ_MANT_W + 1;
+localparam integer COMB_ZHALF_W = COMB_SUM_W + 1;
 localparam integer COMB_ZWIDE_W = BZ_MANT_W + 32;
 localparam integer COMB_J_W = 5;
 localparam integer COMB_K_W = 8;
 localparam [COMB_J_W-1:0] COMB_G_JLAST = 5'd17;
-localparam [COMB_J_W-1:0] COMB_Z_JLAST = 5'd3;
+localparam [COMB_J_W-1:0] COMB_Z_JLAST = 5'd4;
 localparam integer COMB_NDIAG_BEATS = BZ_NUSR / 2;
 
-// G subcarrier word of 18 beats: exponent, unsigned diagonals, then the real
-// and imaginary parts of each off-diagonal
-localparam integer COMB_GEXP_W = 5;
+// Subcarrier words. Both start with the subcarrier's exponent. G holds the
+// unsigned diagonals, then the real and imaginary parts of each off-diagonal,
+// z the real and imaginary parts of each user.
+localparam integer COMB_EXP_W = 5;
 localparam integer COMB_GDIAG_LSB = 8;
 localparam integer COMB_GDIAG_W = 17;
 localparam integer COMB_GOFF_LSB = COMB_GDIAG_LSB + BZ_NUSR * COMB_GDIAG_W;
 localparam integer COMB_GENTRY = BZ_NUSR + 2 * BZ_NOFF;
 localparam integer COMB_GBEATS = 18;
+localparam integer COMB_ZFIELD_LSB = 8;
+localparam integer COMB_ZENTRY = 2 * BZ_NUSR;
+localparam integer COMB_ZBEATS = 5;
 
 // Cursors and buffers
 localparam integer COMB_GBUF_W = 2;

@@ -18,7 +18,6 @@ module bz_comb_lane (
     lane_in_nblk,
     lane_pop,
     lane_drop,
-    lane_exp,
     lane_g_hit,
     lane_g_past,
     lane_z_hit,
@@ -48,7 +47,6 @@ module bz_comb_lane (
   input wire [BZ_BLK_W-1:0] lane_in_nblk;
   input wire lane_pop;
   input wire lane_drop;
-  output wire [BZ_RU_EXP_W-1:0] lane_exp;
   output wire lane_g_hit;
   output wire lane_g_past;
   output wire lane_z_hit;
@@ -126,7 +124,6 @@ module bz_comb_lane (
   wire [COMB_KIND_W-1:0] lane_kind = lane_data[COMB_KIND_W-1:0];
   wire [BZ_TAG_W-1:0] lane_tag = lane_data[BZ_RU_TAG_LSB+:BZ_TAG_W];
   wire [BZ_BLK_W-1:0] lane_blk = lane_data[BZ_RU_BLK_LSB+:BZ_BLK_W];
-  assign lane_exp = lane_data[BZ_RU_EXP_LSB+:BZ_RU_EXP_W];
 
   wire lane_kind_g = (lane_kind == BZ_RU_KIND_G);
   wire lane_kind_z = (lane_kind == BZ_RU_KIND_Z);
