@@ -284,6 +284,26 @@ The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
 ``sol_t_sum`` and the pass's own ``rho``.
 
+The scalar unit ``bz_seq_scal`` has one lane per user (``bz_seq_scal_lane``),
+each with its own ``bz_recip``, and the eight lanes run in step. We form
+``Q = 2^16 - rnd(rho^2, 16)`` when ``dm_rho`` arrives and keep it per context,
+so nothing of ``B`` waits for ``rho`` once the solver's sums are in. In the
+cycle of ``sol_t_valid`` each lane rounds ``T`` into ``Gm`` and ``Gc``. The
+next cycle multiplies ``Q`` by ``Gc`` and normalizes ``Gm``, and the reciprocal
+then takes ``norm(Gm)`` and ``norm(Q Gc)`` in two consecutive cycles. Each
+result gets one product behind it, by ``sqrt 2`` for ``IG`` and by ``Gm`` for
+``B``. The product of ``B`` with ``BCONST`` shares its stage with the
+normalization and the clamp and writes the context register directly. Every
+product of 17 by 17 bits is the only multiplier in its stage.
+
+The done pulse comes with the write of ``B``, so the context reads ready 10
+cycles after ``sol_t_valid``. ``Lu`` uses
+the same reciprocals in any cycle that ``IG`` and ``B`` leave free. It waits at
+most two cycles, and the next pass's loading is in place 14 to 16 cycles after
+``dm_rho_valid``. A lane keeps a job's operands in registers between its stages
+because sums, and likewise rho values, arrive at least a pass apart. The bound
+checker asserts that spacing and the fixed turnaround.
+
 Latencies and buffers
 ---------------------
 
@@ -297,13 +317,8 @@ Solver, input to last e        160        143
 IDFT beyond its last input     35         32
 Demapper                       20         20
 DFT beyond its last input      35         31
-Scalars after the solver sum   10         36
+Scalars after the solver sum   10         10
 ============================== ========== ==========
-
-The scalar path exceeds its budget because it runs eight users through one
-reciprocal. Most of it overlaps the IDFT latency, and a frame whose scalars are
-late waits at the demapper input. The full-load run keeps its input and solver
-targets with it.
 
 ============================== ===================================================
 Buffer                         Size

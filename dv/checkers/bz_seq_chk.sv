@@ -240,19 +240,3 @@ endmodule
 
 bind bz_seq bz_seq_chk u_bz_seq_chk (.*);
 
-// Scaling pipeline
-module bz_seq_scal_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic sc_valid_s3,
-    input logic [16:0] sc_gc_s3
-);
-
-  // Gc = max(1, 2^17 - Gm) divides later, so it is never zero
-  a_gc_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_valid_s3 |-> sc_gc_s3 != '0)
-  else $error("seq: Gc of the scaling pipeline is zero");
-
-endmodule
-
-bind bz_seq_scal bz_seq_scal_chk u_bz_seq_scal_chk (.*);

@@ -4,6 +4,7 @@ dv/checkers/bz_comb_chk.sv
 dv/checkers/bz_ctrl_chk.sv
 dv/checkers/bz_demap_chk.sv
 dv/checkers/bz_seq_chk.sv
+dv/checkers/bz_seq_scal_chk.sv
 dv/checkers/bz_solver_chk.sv
 dv/checkers/bz_xform_chk.sv
 dv/tb/bz_tb_apb_master.sv
