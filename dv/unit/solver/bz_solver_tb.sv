@@ -1,5 +1,6 @@
 // Solver unit testbench: model vectors driven at II 4 and with gaps,
-// outputs checked bit-exact with their latency
+// outputs checked bit-exact with their latency, and the factors D and L of
+// every column checked against the model and against the LDL^H error bound
 `timescale 1ns / 1ps
 module bz_solver_tb;
   `include "bz_defs.vh"
@@ -26,6 +27,13 @@ module bz_solver_tb;
   localparam integer OUT_W = OUT_PIV + BZ_NUSR;
   localparam integer TS_PT = BZ_NUSR * BZ_TSUM_W;
   localparam integer TS_W = TS_PT + BZ_PT_W;
+  localparam integer NLOW = BZ_NUSR * (BZ_NUSR - 1) / 2;
+  localparam integer LDL_D = 0;
+  localparam integer LDL_L = LDL_D + BZ_NUSR * 17;
+  localparam integer LDL_ADIAG = LDL_L + NLOW * BZ_CPLX_W;
+  localparam integer LDL_AOFF = LDL_ADIAG + BZ_NUSR * 18;
+  localparam integer LDL_BOUND = LDL_AOFF + NLOW * BZ_CPLX_W;
+  localparam integer LDL_W = LDL_BOUND + 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -51,6 +59,7 @@ module bz_solver_tb;
   logic [IN_W-1:0] vin[MAX_VEC];
   logic [OUT_W-1:0] vout[MAX_VEC];
   logic [TS_W-1:0] vtsum[MAX_PASS];
+  logic [LDL_W-1:0] vldl[MAX_VEC];
   longint issue_cycle[$];
   longint cycle = 0;
   int nvec;
@@ -60,6 +69,10 @@ module bz_solver_tb;
   int errors = 0;
   int latency = -1;
   logic [BZ_NUSR*BZ_T_W-1:0] t_probe[$];
+  logic [16:0] d_probe[BZ_NUSR][$];
+  logic [NLOW*BZ_CPLX_W-1:0] l_probe[BZ_NUSR][$];
+  int nbound = 0;
+  real worst_ratio = 0.0;
   string dir;
 
   always #1 clk = ~clk;
@@ -126,6 +139,15 @@ module bz_solver_tb;
   // t is not a port: take it where the output stage reads it
   always @(posedge clk) begin
     if (rst_n && dut.sol_valid_s) t_probe.push_back(dut.sol_t_s);
+  end
+
+  // D of column j where its pivot is clamped, and its column of L at the
+  // column's output, which carries L of every column up to j
+  for (genvar j = 0; j < BZ_NUSR; j++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n && dut.g_col[j].u_col.col_vld[1]) d_probe[j].push_back(dut.g_col[j].u_col.col_d_s1);
+      if (rst_n && dut.sol_valid_bus[j+1]) l_probe[j].push_back(dut.sol_l_bus[j+1]);
+    end
   end
 
   always @(posedge clk) begin
@@ -211,7 +233,93 @@ module bz_solver_tb;
     end
     if (sol_t_valid !== in[IN_LAST])
       fail($sformatf("subcarrier %0d: sol_t_valid %b", nout, sol_t_valid));
+    check_ldl();
     nout++;
+  endtask
+
+  function automatic int lij(input int i, input int j);
+    return i * (i - 1) / 2 + j;
+  endfunction
+
+  // D and L of every column against the model, then |L D L^H - A| <= 2^-9
+  // max(Aii, Ajj) + 4 on the RTL's own factors, kept exact in units of 2^-24
+  task automatic check_ldl();
+    logic [LDL_W-1:0] exp;
+    logic [16:0] d[BZ_NUSR];
+    logic [NLOW*BZ_CPLX_W-1:0] lcol;
+    longint l_re[BZ_NUSR][BZ_NUSR];
+    longint l_im[BZ_NUSR][BZ_NUSR];
+    longint a_re[BZ_NUSR][BZ_NUSR];
+    longint a_im[BZ_NUSR][BZ_NUSR];
+    exp = vldl[nout];
+    for (int j = 0; j < BZ_NUSR; j++) begin
+      if (d_probe[j].size() == 0 || l_probe[j].size() == 0) begin
+        fail($sformatf("subcarrier %0d column %0d: no factors", nout, j));
+        return;
+      end
+      d[j] = d_probe[j].pop_front();
+      lcol = l_probe[j].pop_front();
+      if (d[j] !== exp[LDL_D+17*j+:17])
+        fail($sformatf("subcarrier %0d: d[%0d] %0d, expected %0d", nout, j, d[j], exp[LDL_D+17*j+:17]));
+      for (int i = j + 1; i < BZ_NUSR; i++) begin
+        if (lcol[lij(i, j)*BZ_CPLX_W+:BZ_CPLX_W] !== exp[LDL_L+lij(i, j)*BZ_CPLX_W+:BZ_CPLX_W]) begin
+          fail($sformatf(
+               "subcarrier %0d: l[%0d][%0d] (%0d, %0d), expected (%0d, %0d)",
+               nout,
+               i,
+               j,
+               $signed(lcol[lij(i, j)*BZ_CPLX_W+:18]),
+               $signed(lcol[lij(i, j)*BZ_CPLX_W+18+:18]),
+               $signed(exp[LDL_L+lij(i, j)*BZ_CPLX_W+:18]),
+               $signed(exp[LDL_L+lij(i, j)*BZ_CPLX_W+18+:18])
+               ));
+        end
+        l_re[i][j] = longint'($signed(lcol[lij(i, j)*BZ_CPLX_W+:18]));
+        l_im[i][j] = longint'($signed(lcol[lij(i, j)*BZ_CPLX_W+18+:18]));
+      end
+    end
+    if (!exp[LDL_BOUND]) return;
+
+    for (int i = 0; i < BZ_NUSR; i++) begin
+      l_re[i][i] = 4096;
+      l_im[i][i] = 0;
+      a_re[i][i] = longint'($signed(exp[LDL_ADIAG+18*i+:18]));
+      a_im[i][i] = 0;
+      for (int j = 0; j < i; j++) begin
+        a_re[i][j] = longint'($signed(exp[LDL_AOFF+lij(i, j)*BZ_CPLX_W+:18]));
+        a_im[i][j] = longint'($signed(exp[LDL_AOFF+lij(i, j)*BZ_CPLX_W+18+:18]));
+        a_re[j][i] = a_re[i][j];
+        a_im[j][i] = -a_im[i][j];
+      end
+    end
+    for (int i = 0; i < BZ_NUSR; i++) begin
+      for (int j = 0; j < BZ_NUSR; j++) begin
+        longint s_re = 0;
+        longint s_im = 0;
+        real err;
+        real bound;
+        // L[i][k] d[k] conj(L[j][k]) over k <= min(i, j)
+        for (int k = 0; k <= i && k <= j; k++) begin
+          s_re += longint'(d[k]) * (l_re[i][k] * l_re[j][k] + l_im[i][k] * l_im[j][k]);
+          s_im += longint'(d[k]) * (l_im[i][k] * l_re[j][k] - l_re[i][k] * l_im[j][k]);
+        end
+        s_re -= a_re[i][j] <<< 24;
+        s_im -= a_im[i][j] <<< 24;
+        err = $sqrt(real'(s_re) * real'(s_re) + real'(s_im) * real'(s_im)) / 16777216.0;
+        bound = 2.0 ** -9 * real'((a_re[i][i] > a_re[j][j]) ? a_re[i][i] : a_re[j][j]) + 4.0;
+        if (err / bound > worst_ratio) worst_ratio = err / bound;
+        if (err > bound)
+          fail($sformatf(
+               "subcarrier %0d: |(L D L^H - A)[%0d][%0d]| = %0.3f above the bound %0.3f",
+               nout,
+               i,
+               j,
+               err,
+               bound
+               ));
+      end
+    end
+    nbound++;
   endtask
 
   task automatic check_tsum();
@@ -248,6 +356,7 @@ module bz_solver_tb;
     $readmemh({dir, "/sol_in.hex"}, vin);
     $readmemh({dir, "/sol_exp.hex"}, vout);
     $readmemh({dir, "/sol_tsum.hex"}, vtsum);
+    $readmemh({dir, "/sol_ldl.hex"}, vldl);
 
     drive_idle();
     repeat (4) @(posedge clk);
@@ -266,8 +375,11 @@ module bz_solver_tb;
 
     if (nout != nvec) fail($sformatf("%0d of %0d subcarriers came out", nout, nvec));
     if (ntsum != npass) fail($sformatf("%0d of %0d pass sums came out", ntsum, npass));
+    if (nbound == 0) fail("no subcarrier had the factor bound checked");
     if (errors != 0) $fatal(1, "solver: %0d errors", errors);
     $display("solver: PASS, %0d subcarriers, %0d passes, latency %0d", nvec, npass, latency);
+    $display("solver: factors of %0d subcarriers within the LDL bound, worst at %0.3f of it", nbound,
+             worst_ratio);
     $finish;
   end
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Solver unit-test vectors: a run of passes over drawn channels, with the
-expected e, t, pivot events and per-pass sums T from the reference model."""
+expected e, t, pivot events and per-pass sums T from the reference model, and
+the model's factors D and L with the equilibrated A for the factor checks."""
 
 import argparse
 import os
@@ -23,6 +24,8 @@ IN_FIELDS = [("g", arith.G_W), ("z", 288), ("xb", 288), ("lu", 192), ("mask", 8)
              ("pt", 7), ("first", 1), ("last", 1), ("gap", 8)]
 OUT_FIELDS = [("e", 288), ("t", 144), ("pivot", 8)]
 TSUM_FIELDS = [("tsum", 8 * TSUM_W), ("pt", 7)]
+NLOW = NUSR * (NUSR - 1) // 2
+LDL_FIELDS = [("d", NUSR * 17), ("l", NLOW * 36), ("adiag", NUSR * 18), ("aoff", NLOW * 36), ("bound", 1)]
 
 
 def pack(fields, values):
@@ -34,6 +37,22 @@ def pack(fields, values):
         word |= val << pos
         pos += width
     return word, pos
+
+
+def u18(x):
+    return x & ((1 << 18) - 1)
+
+
+def pack_lower(mat):
+    """Entries below the diagonal, row by row, {Im, Re} of 18 bits each."""
+    word = 0
+    pos = 0
+    for i in range(1, NUSR):
+        for j in range(i):
+            re, im = mat[i][j]
+            word |= (u18(re) | (u18(im) << 18)) << pos
+            pos += 36
+    return word
 
 
 def bitrev(x, bits):
@@ -78,6 +97,7 @@ class Run:
         self.inputs = []
         self.outputs = []
         self.tsums = []
+        self.ldls = []
         self.stats = dict(subcarriers=0, checked_float=0, clamped=0, max_err=0.0, max_err_ratio=0.0,
                           ldl_checked=0)
 
@@ -122,7 +142,13 @@ class Run:
             if lu_big:
                 lu = [int(rng.integers(1 << 22, 1 << 24)) for _ in range(NUSR)]
             res = arith.solve_subcarrier(gd, go, s, zm, xb, lu, mask, erase, pass1, detail=True)
-            self.check_float(res, mask, erase)
+            bound = self.check_float(res, mask, erase)
+            self.ldls.append(dict(
+                d=sum(res["d"][j] << (17 * j) for j in range(NUSR)),
+                l=pack_lower(res["l"]),
+                adiag=sum(u18(res["a"][u][u][0]) << (18 * u) for u in range(NUSR)),
+                aoff=pack_lower(res["a"]),
+                bound=int(bound)))
             for u in range(NUSR):
                 tsum[u] += res["t"][u]
             if gap_mode == "ii" or not self.inputs:
@@ -144,14 +170,16 @@ class Run:
               f"noise_var={noise_var} T={tsum}")
 
     def check_float(self, res, mask, erase):
-        """Sanity bounds: the model against a float solve and the LDL error bound."""
+        """Sanity bounds: the model against a float solve and the LDL error bound.
+        Returns whether the bound applies, which the testbench also checks on
+        the RTL's factors."""
         act = [u for u in range(NUSR) if (mask >> u) & 1]
         if erase or not act:
-            return
+            return False
         amat = np.array([[complex(*res["a"][i][j]) for j in range(NUSR)] for i in range(NUSR)])
         if any(res["dt"][j] < res["floor"] for j in range(NUSR)):
             self.stats["clamped"] += 1
-            return
+            return False
         # |L D L^H - A| <= 2^-9 max(Aii, Ajj) + 4 at the stored L and D
         lmat = np.eye(NUSR, dtype=complex)
         for i in range(NUSR):
@@ -166,7 +194,7 @@ class Run:
         self.stats["ldl_checked"] += 1
         # e against scipy on the same A and r, for well-conditioned A
         if np.linalg.cond(amat) > 1e3:
-            return
+            return True
         # A and r are equilibrated by Q = diag(2^q), and zm is scaled one bit further than G
         r = np.array([complex(*res["r"][u]) for u in range(NUSR)])
         qscale = 2.0 ** np.array(res["q"])
@@ -184,12 +212,14 @@ class Run:
             self.stats["checked_float"] += 1
             self.stats["max_err"] = max(self.stats["max_err"], float(np.max(err)))
             self.stats["max_err_ratio"] = max(self.stats["max_err_ratio"], float(np.max(err / limit)))
+        return True
 
     def write(self, out):
         os.makedirs(out, exist_ok=True)
         for fname, fields, rows in (("sol_in.hex", IN_FIELDS, self.inputs),
                                     ("sol_exp.hex", OUT_FIELDS, self.outputs),
-                                    ("sol_tsum.hex", TSUM_FIELDS, self.tsums)):
+                                    ("sol_tsum.hex", TSUM_FIELDS, self.tsums),
+                                    ("sol_ldl.hex", LDL_FIELDS, self.ldls)):
             with open(os.path.join(out, fname), "w") as handle:
                 for row in rows:
                     word, width = pack(fields, row)
