@@ -19,7 +19,9 @@ Testbench           Target                 Checks
 model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H error
                                            bound, rho range, case generation
 ``dv/unit/solver``  ``make test-solver``   solver and reciprocal against scipy.linalg
-                                           and the model, pivot floor
+                                           and the model, pivot floor, the RTL's D
+                                           and L of every column against the model
+                                           and within the LDL^H error bound
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
                                            numpy.fft and the scaling schedule
 ``bz_tb``           ``make test-top``      central build, every case not named ``dist_``
