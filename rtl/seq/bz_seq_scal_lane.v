@@ -88,7 +88,6 @@ module bz_seq_scal_lane (
   reg [BZ_GAMMA_W-1:0] ln_gm_s1;
   reg [BZ_FM_W-1:0] ln_gc_s1;
   reg [BZ_FM_W-1:0] ln_q_s1;
-  reg [1:0] ln_mod_q;
 
   // Q * Gc and the normalized Gm
   reg [PROD_W-1:0] ln_qgc_s2;
@@ -136,6 +135,8 @@ module bz_seq_scal_lane (
   wire signed [EXP_W-1:0] ln_pn_e;
   reg [BZ_FM_W-1:0] ln_bc_m;
   reg signed [EXP_W-1:0] ln_bc_e;
+  reg [BZ_FM_W-1:0] ln_bc_m_q;
+  reg signed [EXP_W-1:0] ln_bc_e_q;
   wire [PROD_W-1:0] ln_p2;
   wire [BZ_FM_W-1:0] ln_b_m;
   wire signed [EXP_W-1:0] ln_b_e0;
@@ -196,12 +197,35 @@ module bz_seq_scal_lane (
     end
   end
 
+  // BCONST of the user's modulation, taken with the sums
+  always @(*) begin
+    case (ln_t_mod)
+      BZ_MOD_QPSK: begin
+        ln_bc_m = SEQ_BCONST_M0;
+        ln_bc_e = SEQ_BCONST_E0[EXP_W-1:0];
+      end
+      BZ_MOD_16Q: begin
+        ln_bc_m = SEQ_BCONST_M1;
+        ln_bc_e = SEQ_BCONST_E1[EXP_W-1:0];
+      end
+      BZ_MOD_64Q: begin
+        ln_bc_m = SEQ_BCONST_M2;
+        ln_bc_e = SEQ_BCONST_E2[EXP_W-1:0];
+      end
+      default: begin
+        ln_bc_m = SEQ_BCONST_M3;
+        ln_bc_e = SEQ_BCONST_E3[EXP_W-1:0];
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     if (ln_t_valid) begin
-      ln_gm_s1 <= ln_gm_d;
-      ln_gc_s1 <= ln_gc_d;
-      ln_q_s1  <= ln_t_q;
-      ln_mod_q <= ln_t_mod;
+      ln_gm_s1  <= ln_gm_d;
+      ln_gc_s1  <= ln_gc_d;
+      ln_q_s1   <= ln_t_q;
+      ln_bc_m_q <= ln_bc_m;
+      ln_bc_e_q <= ln_bc_e;
     end
   end
 
@@ -314,30 +338,9 @@ module bz_seq_scal_lane (
 
   // B = fmul(fmul(Gm, recip(D)), BCONST), saturated at 131071 * 2^-3. The
   // second product and its normalization share the write stage.
-  always @(*) begin
-    case (ln_mod_q)
-      BZ_MOD_QPSK: begin
-        ln_bc_m = SEQ_BCONST_M0;
-        ln_bc_e = SEQ_BCONST_E0[EXP_W-1:0];
-      end
-      BZ_MOD_16Q: begin
-        ln_bc_m = SEQ_BCONST_M1;
-        ln_bc_e = SEQ_BCONST_E1[EXP_W-1:0];
-      end
-      BZ_MOD_64Q: begin
-        ln_bc_m = SEQ_BCONST_M2;
-        ln_bc_e = SEQ_BCONST_E2[EXP_W-1:0];
-      end
-      default: begin
-        ln_bc_m = SEQ_BCONST_M3;
-        ln_bc_e = SEQ_BCONST_E3[EXP_W-1:0];
-      end
-    endcase
-  end
-
-  assign ln_p2   = ln_pn_m * ln_bc_m;
+  assign ln_p2   = ln_pn_m * ln_bc_m_q;
   assign ln_b_m  = ln_p2[PROD_W-1] ? ln_p2[PROD_W-1:PROD_W-BZ_FM_W] : ln_p2[PROD_W-2:PROD_W-BZ_FM_W-1];
-  assign ln_b_e0 = ln_pn_e + ln_bc_e;
+  assign ln_b_e0 = ln_pn_e + ln_bc_e_q;
   assign ln_b_e  = ln_b_e0 + (ln_p2[PROD_W-1] ? 10'sd17 : 10'sd16);
   assign ln_b    = (ln_b_e > B_EMAX) ? {BZ_B_EXP_MAX[BZ_FE_W-1:0], SEQ_B_CLAMP_M} :
                                        {ln_b_e[BZ_FE_W-1:0], ln_b_m};
