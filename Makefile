@@ -28,12 +28,13 @@ elab-%:
 	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
 
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-xform test-top test-dist
+TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist
 test: $(TEST_TARGETS)
 
 include dv/model/model.mk
 include dv/model/dist.mk
 include dv/unit/solver/unit.mk
+include dv/unit/scal/unit.mk
 include dv/unit/xform/unit.mk
 include dv/tb/tb.mk
 include dv/tb_dist/tb.mk

@@ -5,7 +5,8 @@ The detector is checked against the transaction-level model at three levels.
 The model's own tests hold its integer operators equal to the vector path and
 pass 1 equal to MMSE. The solver and the transform engine, the two hardest
 units, have testbenches of their own with vectors from scipy.linalg and
-numpy.fft. Everything else is tested at the ports of the two builds, where the
+numpy.fft, and so does the sequencer's scalar unit, with vectors from the
+model. Everything else is tested at the ports of the two builds, where the
 model gives the expected LLRs, gamma, rho and counters of every case. The SVA
 checkers of ``dv/checkers`` are bound in every run, and any failed assertion
 fails the run.
@@ -22,6 +23,8 @@ model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H
                                            and the model, pivot floor, the RTL's D
                                            and L of every column against the model
                                            and within the LDL^H error bound
+``dv/unit/scal``    ``make test-scal``     per-pass scalars against the model, with rho
+                                           and sums of other handles in the same cycles
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
                                            numpy.fft and the scaling schedule
 ``bz_tb``           ``make test-top``      central build, every case not named ``dist_``
