@@ -65,9 +65,9 @@ module bz_seq_scal_chk (
         gm_max <= (int'(cycle - chk_t_cycle + 1) > gm_max) ? int'(cycle - chk_t_cycle + 1) : gm_max;
       end
       if (sol_t_valid) begin
-        chk_t_open <= 1'b1;
+        chk_t_open  <= 1'b1;
         chk_t_cycle <= cycle;
-        chk_t_hdl <= sol_t_pt[1:0];
+        chk_t_hdl   <= sol_t_pt[1:0];
       end
       if (sc_lu_done) begin
         chk_rho_open <= 1'b0;
@@ -78,9 +78,9 @@ module bz_seq_scal_chk (
             int'(cycle - chk_rho_cycle + 1) : lu_max;
       end
       if (dm_rho_valid) begin
-        chk_rho_open <= 1'b1;
+        chk_rho_open  <= 1'b1;
         chk_rho_cycle <= cycle;
-        chk_rho_hdl <= dm_rho_hdl;
+        chk_rho_hdl   <= dm_rho_hdl;
       end
     end
   end
@@ -109,7 +109,7 @@ module bz_seq_scal_chk (
 
   // Fixed turnaround of IG and B, and Lu within its bound, each for its own handle
   a_gm_turn :
-  assert property (sol_t_valid |-> ##(GM_TURN - 1) sc_gm_done && sc_gm_done_hdl == $past(
+  assert property (sol_t_valid |-> ##(GM_TURN-1) sc_gm_done && sc_gm_done_hdl == $past(
       sol_t_pt[1:0], GM_TURN - 1
   ))
   else $error("IG and B not ready %0d cycles after the solver's sums", GM_TURN);

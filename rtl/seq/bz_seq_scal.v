@@ -130,13 +130,13 @@ module bz_seq_scal (
   wire [BZ_NUSR*BZ_F_W-1:0] sc_ln_b;
   wire [BZ_NUSR*BZ_LU_W-1:0] sc_ln_lu;
 
-  assign sc_lu  = sc_lu_q;
-  assign sc_ig  = sc_ig_q;
-  assign sc_b   = sc_b_q;
-  assign sc_gm  = sc_gm_q;
+  assign sc_lu = sc_lu_q;
+  assign sc_ig = sc_ig_q;
+  assign sc_b = sc_b_q;
+  assign sc_gm = sc_gm_q;
   assign sc_rho = sc_rho_q;
 
-  assign sc_t_hdl   = sol_t_pt[BZ_PT_HDL_LSB+:BZ_HDL_W];
+  assign sc_t_hdl = sol_t_pt[BZ_PT_HDL_LSB+:BZ_HDL_W];
   assign sc_t_ncode = sol_t_pt[BZ_PT_NCODE_LSB+:2];
 
   // Job starts

@@ -242,7 +242,7 @@ module bz_seq_scal_lane (
   end
 
   assign ln_qgc_len = bitlen34(ln_qgc_s2);
-  assign ln_qgcn_e  = SEQ_D_EXP[EXP_W-1:0] + $signed({4'd0, ln_qgc_len}) - 10'sd17;
+  assign ln_qgcn_e = SEQ_D_EXP[EXP_W-1:0] + $signed({4'd0, ln_qgc_len}) - 10'sd17;
 
   // Q = 2^16 - rnd(rho^2, 16), normalized for Lu
   assign ln_rhosq_rnd = {1'b0, ln_rhosq_s2[2*BZ_RHO_W-1:BZ_RHO_W]} +
@@ -338,10 +338,10 @@ module bz_seq_scal_lane (
 
   // B = fmul(fmul(Gm, recip(D)), BCONST), saturated at 131071 * 2^-3. The
   // second product and its normalization share the write stage.
-  assign ln_p2   = ln_pn_m * ln_bc_m_q;
+  assign ln_p2 = ln_pn_m * ln_bc_m_q;
   assign ln_b_m  = ln_p2[PROD_W-1] ? ln_p2[PROD_W-1:PROD_W-BZ_FM_W] : ln_p2[PROD_W-2:PROD_W-BZ_FM_W-1];
   assign ln_b_e0 = ln_pn_e + ln_bc_e_q;
-  assign ln_b_e  = ln_b_e0 + (ln_p2[PROD_W-1] ? 10'sd17 : 10'sd16);
+  assign ln_b_e = ln_b_e0 + (ln_p2[PROD_W-1] ? 10'sd17 : 10'sd16);
   assign ln_b    = (ln_b_e > B_EMAX) ? {BZ_B_EXP_MAX[BZ_FE_W-1:0], SEQ_B_CLAMP_M} :
                                        {ln_b_e[BZ_FE_W-1:0], ln_b_m};
 

@@ -155,7 +155,8 @@ module bz_seq_scal_tb;
         sol_t_valid <= 1'b1;
         sol_t_pt <= {3'($urandom_range(0, 7)), e[F_NCODE+:2], e[F_HDL+:2]};
         sol_t_sum <= e[F_DATA+:BZ_NUSR*BZ_TSUM_W];
-        if (gm_pend[h]) fail($sformatf("event %0d: IG and B of handle %0d still outstanding", idx, h));
+        if (gm_pend[h])
+          fail($sformatf("event %0d: IG and B of handle %0d still outstanding", idx, h));
         gm_pend[h] = 1'b1;
         gm_exp[h]  = e;
       end
@@ -196,14 +197,29 @@ module bz_seq_scal_tb;
       int i;
       i = h * BZ_NUSR + u;
       if (sc_gm[i*BZ_GAMMA_W+:BZ_GAMMA_W] !== e[F_EXPGM+u*BZ_GAMMA_W+:BZ_GAMMA_W])
-        fail($sformatf("handle %0d user %0d: Gm %0d, expected %0d", h, u, sc_gm[i*BZ_GAMMA_W+:BZ_GAMMA_W],
-                       e[F_EXPGM+u*BZ_GAMMA_W+:BZ_GAMMA_W]));
+        fail($sformatf(
+             "handle %0d user %0d: Gm %0d, expected %0d",
+             h,
+             u,
+             sc_gm[i*BZ_GAMMA_W+:BZ_GAMMA_W],
+             e[F_EXPGM+u*BZ_GAMMA_W+:BZ_GAMMA_W]
+             ));
       if (sc_ig[i*BZ_F_W+:BZ_F_W] !== e[F_EXPA+u*25+:25])
-        fail($sformatf("handle %0d user %0d: IG %h, expected %h", h, u, sc_ig[i*BZ_F_W+:BZ_F_W],
-                       e[F_EXPA+u*25+:25]));
+        fail($sformatf(
+             "handle %0d user %0d: IG %h, expected %h",
+             h,
+             u,
+             sc_ig[i*BZ_F_W+:BZ_F_W],
+             e[F_EXPA+u*25+:25]
+             ));
       if (sc_b[i*BZ_F_W+:BZ_F_W] !== e[F_EXPB+u*25+:25])
-        fail($sformatf("handle %0d user %0d: B %h, expected %h", h, u, sc_b[i*BZ_F_W+:BZ_F_W],
-                       e[F_EXPB+u*25+:25]));
+        fail($sformatf(
+             "handle %0d user %0d: B %h, expected %h",
+             h,
+             u,
+             sc_b[i*BZ_F_W+:BZ_F_W],
+             e[F_EXPB+u*25+:25]
+             ));
     end
     gm_pend[h] = 1'b0;
     n_sum++;
@@ -216,11 +232,21 @@ module bz_seq_scal_tb;
       int i;
       i = h * BZ_NUSR + u;
       if (sc_lu[i*BZ_LU_W+:BZ_LU_W] !== e[F_EXPA+u*25+:BZ_LU_W])
-        fail($sformatf("handle %0d user %0d: Lu %0d, expected %0d", h, u, sc_lu[i*BZ_LU_W+:BZ_LU_W],
-                       e[F_EXPA+u*25+:BZ_LU_W]));
+        fail($sformatf(
+             "handle %0d user %0d: Lu %0d, expected %0d",
+             h,
+             u,
+             sc_lu[i*BZ_LU_W+:BZ_LU_W],
+             e[F_EXPA+u*25+:BZ_LU_W]
+             ));
       if (sc_rho[i*BZ_RHO_W+:BZ_RHO_W] !== e[F_DATA+u*BZ_RHO_W+:BZ_RHO_W])
-        fail($sformatf("handle %0d user %0d: rho %0d, expected %0d", h, u,
-                       sc_rho[i*BZ_RHO_W+:BZ_RHO_W], e[F_DATA+u*BZ_RHO_W+:BZ_RHO_W]));
+        fail($sformatf(
+             "handle %0d user %0d: rho %0d, expected %0d",
+             h,
+             u,
+             sc_rho[i*BZ_RHO_W+:BZ_RHO_W],
+             e[F_DATA+u*BZ_RHO_W+:BZ_RHO_W]
+             ));
     end
     lu_pend[h] = 1'b0;
     n_lu++;
@@ -232,9 +258,14 @@ module bz_seq_scal_tb;
       int i;
       i = int'(alloc_check_hdl) * BZ_NUSR + u;
       if (sc_lu[i*BZ_LU_W+:BZ_LU_W] !== {8'd0, alloc_check_noise} || sc_rho[i*BZ_RHO_W+:BZ_RHO_W] !== '0)
-        fail($sformatf("handle %0d user %0d: Lu %0d rho %0d after allocation, expected %0d and 0",
-                       alloc_check_hdl, u, sc_lu[i*BZ_LU_W+:BZ_LU_W], sc_rho[i*BZ_RHO_W+:BZ_RHO_W],
-                       alloc_check_noise));
+        fail($sformatf(
+             "handle %0d user %0d: Lu %0d rho %0d after allocation, expected %0d and 0",
+             alloc_check_hdl,
+             u,
+             sc_lu[i*BZ_LU_W+:BZ_LU_W],
+             sc_rho[i*BZ_RHO_W+:BZ_RHO_W],
+             alloc_check_noise
+             ));
     end
     n_alloc++;
   endtask

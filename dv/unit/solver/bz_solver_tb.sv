@@ -260,18 +260,31 @@ module bz_solver_tb;
       d[j] = d_probe[j].pop_front();
       lcol = l_probe[j].pop_front();
       if (d[j] !== exp[LDL_D+17*j+:17])
-        fail($sformatf("subcarrier %0d: d[%0d] %0d, expected %0d", nout, j, d[j], exp[LDL_D+17*j+:17]));
+        fail($sformatf(
+             "subcarrier %0d: d[%0d] %0d, expected %0d", nout, j, d[j], exp[LDL_D+17*j+:17]));
       for (int i = j + 1; i < BZ_NUSR; i++) begin
-        if (lcol[lij(i, j)*BZ_CPLX_W+:BZ_CPLX_W] !== exp[LDL_L+lij(i, j)*BZ_CPLX_W+:BZ_CPLX_W]) begin
+        if (lcol[lij(
+                i, j
+            )*BZ_CPLX_W+:BZ_CPLX_W] !== exp[LDL_L+lij(
+                i, j
+            )*BZ_CPLX_W+:BZ_CPLX_W]) begin
           fail($sformatf(
                "subcarrier %0d: l[%0d][%0d] (%0d, %0d), expected (%0d, %0d)",
                nout,
                i,
                j,
-               $signed(lcol[lij(i, j)*BZ_CPLX_W+:18]),
-               $signed(lcol[lij(i, j)*BZ_CPLX_W+18+:18]),
-               $signed(exp[LDL_L+lij(i, j)*BZ_CPLX_W+:18]),
-               $signed(exp[LDL_L+lij(i, j)*BZ_CPLX_W+18+:18])
+               $signed(
+                   lcol[lij(i, j)*BZ_CPLX_W+:18]
+               ),
+               $signed(
+                   lcol[lij(i, j)*BZ_CPLX_W+18+:18]
+               ),
+               $signed(
+                   exp[LDL_L+lij(i, j)*BZ_CPLX_W+:18]
+               ),
+               $signed(
+                   exp[LDL_L+lij(i, j)*BZ_CPLX_W+18+:18]
+               )
                ));
         end
         l_re[i][j] = longint'($signed(lcol[lij(i, j)*BZ_CPLX_W+:18]));
@@ -305,7 +318,7 @@ module bz_solver_tb;
         end
         s_re -= a_re[i][j] <<< 24;
         s_im -= a_im[i][j] <<< 24;
-        err = $sqrt(real'(s_re) * real'(s_re) + real'(s_im) * real'(s_im)) / 16777216.0;
+        err   = $sqrt(real'(s_re) * real'(s_re) + real'(s_im) * real'(s_im)) / 16777216.0;
         bound = 2.0 ** -9 * real'((a_re[i][i] > a_re[j][j]) ? a_re[i][i] : a_re[j][j]) + 4.0;
         if (err / bound > worst_ratio) worst_ratio = err / bound;
         if (err > bound)
@@ -378,8 +391,8 @@ module bz_solver_tb;
     if (nbound == 0) fail("no subcarrier had the factor bound checked");
     if (errors != 0) $fatal(1, "solver: %0d errors", errors);
     $display("solver: PASS, %0d subcarriers, %0d passes, latency %0d", nvec, npass, latency);
-    $display("solver: factors of %0d subcarriers within the LDL bound, worst at %0.3f of it", nbound,
-             worst_ratio);
+    $display("solver: factors of %0d subcarriers within the LDL bound, worst at %0.3f of it",
+             nbound, worst_ratio);
     $finish;
   end
 
