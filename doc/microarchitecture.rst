@@ -320,6 +320,10 @@ DFT beyond its last input      35         31
 Scalars after the solver sum   10         10
 ============================== ========== ==========
 
+The scalars of a pass are ready well before the IDFT's first output of the
+pass, which needs the pass's last correction, so a frame does not wait for
+them at the demapper input.
+
 ============================== ===================================================
 Buffer                         Size
 ============================== ===================================================
