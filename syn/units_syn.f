@@ -1,2 +1,0 @@
--f syn/central_syn.f
--f rtl/comb/files.f
