@@ -27,7 +27,8 @@ reachability (abc pdr) or by k-induction at depth 6 (smtbmc with Yices). The
 combiner's task is a bounded model check (abc bmc3) at depth 40. The times are
 the wall-clock seconds of each task in one serial ``make formal`` on the 8-core
 machine, which took 99 s in all (64 s with ``make -j8 formal``) before the
-combiner's task was added. That task was timed on its own.
+combiner's task was added. That task took 23 s in a later serial run of all
+seven tasks on the loaded machine.
 
 ===================== ================ ===================== ======= ================
 Task                  Module           Engine                Kind    Result as run
@@ -38,7 +39,7 @@ bz_fifo@depth4        bz_fifo, depth 4 abc pdr               full    proved, 1 s
 bz_seq@prove          bz_seq           smtbmc, k-induction 6 full    proved, 5 s
 bz_demap_fifo@control bz_demap_fifo    smtbmc, k-induction 6 full    proved, 2 s
 bz_demap_fifo@order   bz_demap_fifo    smtbmc, k-induction 6 full    proved, 62 s
-bz_comb@progress      bz_comb          abc bmc3, depth 40    bounded no failure, 76 s
+bz_comb@progress      bz_comb          abc bmc3, depth 40    bounded no failure, 23 s
 ===================== ================ ===================== ======= ================
 
 Forty cycles are enough for skipped and short frames, discards, erasures and

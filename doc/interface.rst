@@ -251,21 +251,23 @@ timer starts in the first cycle in which one of these holds:
   which is the longest a discard lasts at line rate,
 * at most one unit is not marked absent.
 
-A unit is marked absent when a frame is erased while no header is at the head
-of its skew FIFO, and the mark clears as soon as one is. Once started, the
-timer runs until the frame starts or is erased. Units that are still draining
-a frame of a skipped slot are therefore not counted late because another unit
-came back early. The combiner starts or erases the awaited frame within
+Once started, the timer runs until the frame starts or is erased. The hold
+during a discard keeps units that are still draining a frame of a skipped
+slot from being counted late when another unit comes back early. A unit is
+marked absent when a frame is erased while no header is at the head of its
+skew FIFO, and the mark clears as soon as one is. When all four units are
+absent, nothing is waited for and each frame is erased as soon as it is
+awaited.
+
+The combiner starts or erases the awaited frame within
 ``18N + 1 + LATE_TIMEOUT + 3`` cycles of the first cycle in which a unit shows
 a header of it or of a later frame, or in which at most one unit is not
 absent, whatever the units send. When the first, second or fourth condition
 starts the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
-of that cycle. Cycles in
-which the sequencer holds back a z buffer or a block context are not counted.
-After the frame has started, each beat follows the previous one within
-LATE_TIMEOUT + 1 cycles, or the frame is erased. When all four units are
-absent, nothing is waited for and each frame is erased as soon as it is
-awaited. Units must send their frames in the same order.
+of that cycle. Cycles in which the sequencer holds back a z buffer or a block
+context are not counted. After the frame has started, each beat follows the
+previous one within LATE_TIMEOUT + 1 cycles, or the frame is erased. Units
+must send their frames in the same order.
 
 A header of an unknown kind, or of a z frame whose block index is not below
 the slot's block count, counts as a framing error of that unit and its frame is
