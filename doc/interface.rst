@@ -297,36 +297,36 @@ once the internal reset has released. PSTRB and PPROT are ignored. A read or
 write of an address not listed returns PSLVERR with PRDATA 0 and changes
 nothing. A write to a read-only register is ignored without error.
 
-=========== =========== ======= ==============================================
-Offset      Name        Access  Contents
-=========== =========== ======= ==============================================
-0x000       ID          RO      0x425A0100: [31:16] 0x425A, [15:8] major
-                                version 1, [7:0] minor version 0
-0x004       BUILD       RO      bit 0: 0 central, 1 distributed
-0x010       DESC_SIZE   RW      [1:0] N code, [16:8] CP
-0x014       DESC_ITER   RW      [2:0] passes, [11:8] blocks, [23:16] user mask
-0x018       DESC_MOD    RW      [2u+1:2u] modulation of user u
-0x01C       DESC_NOISE  RW      [15:0] noise_var
-0x020       DESC_PUSH   WO      any write queues the staged descriptor
-0x024       QUEUE       RO      [2:0] level, [7:4] next slot tag,
-                                [11:8] tag of the oldest queued slot (the next
-                                slot tag when empty), [16] full
-0x028       LATE_TIMEOUT RW     [15:0] cycles, reset value 4096
-0x030       IRQ_STATUS  W1C     one bit per event class, below
-0x034       IRQ_ENABLE  RW      same bits, reset value 0
-0x040       ERR_DESC    RWC     rejected pushes
-0x044       ERR_ANT     RWC     antenna framing errors
-0x048       ERR_CHAN    RWC     channel framing errors
-0x04C       SLOTS_DONE  RWC     retired slots
-0x050+4r    RU_LATE     RWC     late frames of radio unit r (r = 0 to 3)
-0x060+4r    RU_FRAME    RWC     framing errors of radio unit r
-0x080+4u    LLR_SAT     RWC     saturated LLRs of user u
-0x0A0+4u    PIVOT       RWC     pivot clamps of user u
-0x0C0+4u    GAMMA       RO      [17:0] gamma of user u, UQ1.17
-0x0E0+4u    RHO         RO      [15:0] rho of user u, UQ0.16
-0x100       STATUS_TAG  RO      [3:0] block, [7:4] slot tag, [8] valid,
-                                [31:16] update count
-=========== =========== ======= ==============================================
+=========== ============= ======= ==============================================
+Offset      Name          Access  Contents
+=========== ============= ======= ==============================================
+0x000       ID            RO      0x425A0100: [31:16] 0x425A, [15:8] major
+                                  version 1, [7:0] minor version 0
+0x004       BUILD         RO      bit 0: 0 central, 1 distributed
+0x010       DESC_SIZE     RW      [1:0] N code, [16:8] CP
+0x014       DESC_ITER     RW      [2:0] passes, [11:8] blocks, [23:16] user mask
+0x018       DESC_MOD      RW      [2u+1:2u] modulation of user u
+0x01C       DESC_NOISE    RW      [15:0] noise_var
+0x020       DESC_PUSH     WO      any write queues the staged descriptor
+0x024       QUEUE         RO      [2:0] level, [7:4] next slot tag,
+                                  [11:8] tag of the oldest queued slot (the next
+                                  slot tag when empty), [16] full
+0x028       LATE_TIMEOUT  RW      [15:0] cycles, reset value 4096
+0x030       IRQ_STATUS    W1C     one bit per event class, below
+0x034       IRQ_ENABLE    RW      same bits, reset value 0
+0x040       ERR_DESC      RWC     rejected pushes
+0x044       ERR_ANT       RWC     antenna framing errors
+0x048       ERR_CHAN      RWC     channel framing errors
+0x04C       SLOTS_DONE    RWC     retired slots
+0x050+4r    RU_LATE       RWC     late frames of radio unit r (r = 0 to 3)
+0x060+4r    RU_FRAME      RWC     framing errors of radio unit r
+0x080+4u    LLR_SAT       RWC     saturated LLRs of user u
+0x0A0+4u    PIVOT         RWC     pivot clamps of user u
+0x0C0+4u    GAMMA         RO      [17:0] gamma of user u, UQ1.17
+0x0E0+4u    RHO           RO      [15:0] rho of user u, UQ0.16
+0x100       STATUS_TAG    RO      [3:0] block, [7:4] slot tag, [8] valid,
+                                  [31:16] update count
+=========== ============= ======= ==============================================
 
 The staging registers reset to 0 and keep their value after a push, so
 firmware writes only the fields that change.

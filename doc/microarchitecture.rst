@@ -101,7 +101,8 @@ mf_h_rd_addr                  11     word k*8+g
 chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
                                      antenna a at [24a+23:24a] as {Q12, I12}
 mf_gexp_rd_en                 1      exponent read
-mf_gexp_rd_buf, mf_gexp_rd_addr 2, 8
+mf_gexp_rd_buf                2      exponent buffer
+mf_gexp_rd_addr               8      exponent address
 chan_gexp_rd_data             4      next cycle
 mf_plane_release              1      pulse: last block of a slot left the MF
 mf_plane_release_idx          1
