@@ -238,22 +238,24 @@ frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
 frame. A unit that has missed a frame is taken as absent. While it is absent,
-its next frame counts as late as soon as the other three have started theirs,
-without waiting for the timeout. A unit that never sends therefore erases
+its next frame counts as late as soon as every unit that is not absent has
+started its own, without waiting for the timeout. A unit that never sends therefore erases
 every block until it appears, and the other three keep flowing at line rate.
 
 The combiner awaits one frame at a time, the next in queue order. The frame's
 timer starts in the first cycle in which one of these holds:
 
 * some unit shows a header of that frame at the head of its skew FIFO,
-* some unit shows a header of a later frame and no unit is discarding a frame,
-* ``18N + 1`` cycles have passed since a header of a later frame first showed,
-  which is the longest a discard lasts at line rate,
-* at most one unit is not marked absent.
+* some unit shows a header of a later frame, or at most one unit is not
+  marked absent, and no unit is discarding a frame,
+* ``18N + 1`` cycles have passed since a header of a later frame first showed
+  or since at most one unit was not absent, which is the longest a discard
+  lasts at line rate.
 
 Once started, the timer runs until the frame starts or is erased. The hold
 during a discard keeps units that are still draining a frame of a skipped
-slot from being counted late when another unit comes back early. A unit is
+slot from being counted late when another unit comes back early, or when the
+others are absent. A unit is
 marked absent when a frame is erased while no header is at the head of its
 skew FIFO, and the mark clears as soon as one is. When all four units are
 absent, nothing is waited for and each frame is erased as soon as it is
@@ -262,8 +264,8 @@ awaited.
 The combiner starts or erases the awaited frame within
 ``18N + 1 + LATE_TIMEOUT + 3`` cycles of the first cycle in which a unit shows
 a header of it or of a later frame, or in which at most one unit is not
-absent, whatever the units send. When the first, second or fourth condition
-starts the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
+absent, whatever the units send. When the first or second condition starts
+the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
 of that cycle. Cycles in which the sequencer holds back a z buffer or a block
 context are not counted. After the frame has started, each beat follows the
 previous one within LATE_TIMEOUT + 1 cycles, or the frame is erased. Units

@@ -180,8 +180,8 @@ module bz_comb_chk (
   // shows it or a later one, or in which at most one unit is not absent. It
   // starts or is erased within 18N + 1 + LATE_TIMEOUT + 3 cycles of that
   // cycle, and within LATE_TIMEOUT + 2 cycles of the first cycle in which a
-  // unit shows it, a unit shows a later one while no lane discards, or at
-  // most one unit is not absent. Cycles in which the sequencer holds back a
+  // unit shows it, or a unit shows a later one or at most one unit is not
+  // absent while no lane discards. Cycles in which the sequencer holds back a
   // z buffer or a context slot are not counted. A started frame beats or ends
   // within LATE_TIMEOUT + 1 cycles of its last beat.
   localparam integer WAIT_W = BZ_CNT_W + 2;
@@ -211,7 +211,7 @@ module bz_comb_chk (
   assign ahead = kind_z ? lane_z_past : lane_g_past;
   assign alone = (present & (present - 1'b1)) == '0;
   assign awaited = waiting && ((|(shows | ahead)) || alone);
-  assign quick = waiting && ((|shows) || ((|ahead) && !(|lane_discarding)) || alone);
+  assign quick = waiting && ((|shows) || (((|ahead) || alone) && !(|lane_discarding)));
   assign held = al_wait && al_kind_z &&
       !(ctx_push_ready && (ctrl_in_erased || spare_valid || seq_zb_free));
   assign beat = al_pay && (&lane_pay_valid);

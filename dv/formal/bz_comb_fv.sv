@@ -198,8 +198,8 @@ module bz_comb_fv (
 
   // The next frame is awaited from the first cycle in which a unit shows it
   // or a later one, or in which at most one unit is not absent. The quick
-  // count starts when a unit shows it, a unit shows a later one while no lane
-  // discards, or at most one unit is not absent. Cycles in which the
+  // count starts when a unit shows it, or a unit shows a later one or at most
+  // one unit is not absent while no lane discards. Cycles in which the
   // sequencer holds back a z buffer or a context slot do not count.
   localparam integer AGE_MAX = 18 * 64 + 1;
 
@@ -227,7 +227,7 @@ module bz_comb_fv (
   assign ahead = kind_z ? dut.comb_lane_z_past : dut.comb_lane_g_past;
   assign alone = (present & (present - 1'b1)) == '0;
   assign awaited = waiting && ((|(shows | ahead)) || alone);
-  assign quick = waiting && ((|shows) || ((|ahead) && !(|dut.comb_lane_discarding)) || alone);
+  assign quick = waiting && ((|shows) || (((|ahead) || alone) && !(|dut.comb_lane_discarding)));
   assign held = (al_state == COMB_AL_WAIT) && dut.comb_al_kind_z_q &&
       !(dut.comb_ctxq_in_ready && (erased_q || dut.comb_spare_valid_q || zb_free));
   assign beat = (al_state == COMB_AL_PAY) && &dut.comb_lane_pay_valid;
