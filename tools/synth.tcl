@@ -96,3 +96,49 @@ report_cell_usage -flat > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+
+# Setup at data pins only. Before placement the reset nets are unbuffered, so
+# recovery checks at asynchronous pins are left to the timing after layout.
+proc data_endpoints {} {
+  set pins [dict create]
+  foreach pin [all_registers -data_pins] {
+    dict set pins [get_full_name $pin] $pin
+  }
+  foreach cell [get_cells -filter "is_macro==true"] {
+    foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+      if {![get_property $pin is_register_clock]} {
+        dict set pins [get_full_name $pin] $pin
+      }
+    }
+  }
+  foreach port [all_outputs] {
+    dict set pins [get_full_name $port] $port
+  }
+  return [dict values $pins]
+}
+
+set endpoints [data_endpoints]
+set worst 1e30
+set failing 0
+set timed 0
+foreach pin $endpoints {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  incr timed
+  if {$slack < $worst} {
+    set worst $slack
+  }
+  if {$slack < 0} {
+    incr failing
+  }
+}
+set summary [open $out/data_setup.rpt w]
+puts $summary "endpoints [llength $endpoints]"
+puts $summary "timed $timed"
+puts $summary "worst_slack [format %.4f $worst]"
+puts $summary "failing $failing"
+close $summary
+report_checks -to $endpoints -group_path_count 10000000 -slack_max 0 -format end -as_given > $out/data_violators.rpt
+report_checks -to $endpoints -path_count 1 -as_given > $out/data_worst_path.rpt

@@ -21,3 +21,7 @@ SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT)
 # Place and route, equivalence
 PNR ?= laypnr
 EQUIV ?= eqcheck
+
+# Checks a synthesis run (no SDC line skipped, every data-pin report present
+# and parsed) and prints its data-pin setup figures
+SYNTH_CHECK = $(PYTHON) tools/synth_check.py
