@@ -12,20 +12,44 @@ SYN_THREADS ?= $(shell nproc)
 SYN_RTL := $(wildcard rtl/*/*.v rtl/*/*.vh rtl/include/*.vh)
 SYN_NETLIST := $(SYN_DIR)/$(SYN_TOP).v
 
-.PHONY: synth
-
-synth: $(SYN_NETLIST)
-
-$(SYN_NETLIST): $(SYN_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
-	mkdir -p $(SYN_DIR)
-	SYN_TOP=$(SYN_TOP) \
+SYN_ENV = \
 	SYN_RESET=$(SYN_RESET) \
-	SYN_FILES=$(SYN_LIST) \
 	SYN_SDC=$(SYN_SDC) \
 	SYN_LIBS="$(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)" \
 	SYN_LEFS="$(ASAP7_TECH_LEF) $(ASAP7_CELL_LEF) $(BZ_MACRO_LEFS)" \
 	SYN_DONT_USE="$(ASAP7_DONT_USE)" \
-	SYN_THREADS=$(SYN_THREADS) \
+	SYN_THREADS=$(SYN_THREADS)
+
+.PHONY: synth synth-unit
+
+synth: $(SYN_NETLIST)
+	$(SYNTH_CHECK) $(SYN_DIR) --log $(SYN_DIR)/synth.log --name $(SYN_TOP)
+
+$(SYN_NETLIST): $(SYN_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
+	mkdir -p $(SYN_DIR)
+	$(SYN_ENV) \
+	SYN_TOP=$(SYN_TOP) \
+	SYN_FILES=$(SYN_LIST) \
 	SYN_OUT=$(SYN_DIR) \
 	$(SYNTH_RUN) > $(SYN_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/synth.log; exit 1; }
 	cat $(SYN_DIR)/results.rpt $(SYN_DIR)/memories.rpt
+
+# One unit on its own, with the same libraries, macros and constraints, for
+# example make synth-unit SYN_UNIT=bz_solver. The unit's ports take the port
+# budgets of the constraints, so paths from its inputs are listed apart.
+SYN_UNIT ?=
+SYN_UNIT_TOP = $(if $(filter bz_%,$(SYN_UNIT)),$(SYN_UNIT),bz_$(SYN_UNIT))
+SYN_UNIT_DIR = $(BUILD)/synth-$(SYN_UNIT)
+SYN_UNIT_LIST := syn/units_syn.f
+
+synth-unit:
+	@test -n "$(SYN_UNIT)" || { echo "set SYN_UNIT, for example SYN_UNIT=bz_solver"; exit 1; }
+	rm -rf $(SYN_UNIT_DIR)
+	mkdir -p $(SYN_UNIT_DIR)
+	$(SYN_ENV) \
+	SYN_TOP=$(SYN_UNIT_TOP) \
+	SYN_FILES=$(SYN_UNIT_LIST) \
+	SYN_OUT=$(SYN_UNIT_DIR) \
+	$(SYNTH_RUN) > $(SYN_UNIT_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_UNIT_DIR)/synth.log; exit 1; }
+	cat $(SYN_UNIT_DIR)/results.rpt
+	$(SYNTH_CHECK) $(SYN_UNIT_DIR) --log $(SYN_UNIT_DIR)/synth.log --name $(SYN_UNIT_TOP)

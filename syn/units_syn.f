@@ -1,0 +1,2 @@
+-f syn/central_syn.f
+-f rtl/comb/files.f
