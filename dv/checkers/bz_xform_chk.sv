@@ -27,10 +27,15 @@ module bz_xform_chk (
     xf_xb_last,
     xf_ib_count,
     xf_ib_read,
-    ncode,
+    ib_take,
+    ib_first,
+    ib_pt,
+    incode,
+    dncode,
+    settled,
     pend,
     size_change,
-    drained
+    hold
 );
 
   `include "bz_defs.vh"
@@ -63,10 +68,15 @@ module bz_xform_chk (
   input logic xf_xb_last;
   input logic [6:0] xf_ib_count;
   input logic xf_ib_read;
-  input logic [1:0] ncode;
+  input logic ib_take;
+  input logic ib_first;
+  input logic [BZ_PT_W-1:0] ib_pt;
+  input logic [1:0] incode;
+  input logic [1:0] dncode;
+  input logic settled;
   input logic [XF_PEND_W-1:0] pend;
   input logic size_change;
-  input logic drained;
+  input logic hold;
 
   localparam logic [6:0] FIFO_DEPTH = 7'(BZ_IDFT_FIFO_DEPTH);
 
@@ -127,9 +137,6 @@ module bz_xform_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       xf_i_valid && xf_i_last |-> {xf_i_n, xf_i_c} == frame_last(xf_i_pt[BZ_PT_NCODE_LSB+:2]));
 
-  a_i_size :
-  assert property (@(posedge clk) disable iff (!rst_n) xf_i_valid |-> xf_i_pt[BZ_PT_NCODE_LSB+:2] == ncode);
-
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({xf_i_valid, xf_idft_pop, xf_xb_wr_en}));
 
@@ -145,7 +152,8 @@ module bz_xform_chk (
       dm_d_valid |-> dm_d_last == (dm_expected == frame_last(dm_d_pt[BZ_PT_NCODE_LSB+:2])));
 
   a_d_size :
-  assert property (@(posedge clk) disable iff (!rst_n) dm_d_valid |-> dm_d_pt[BZ_PT_NCODE_LSB+:2] == ncode);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dm_d_valid && !dm_d_first |-> dm_d_pt[BZ_PT_NCODE_LSB+:2] == dncode);
 
   a_d_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dm_d_valid && dm_d_first |-> pend != '0);
@@ -165,12 +173,20 @@ module bz_xform_chk (
   a_pend_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) xf_xb_wr_en && xf_xb_last |-> pend != '0);
 
-  a_size_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !(size_change && drained) |=> $stable(ncode));
+  // A frame enters the IDFT at the N set at its input, and only after the
+  // change has settled
+  a_take_size :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_take |-> ib_pt[BZ_PT_NCODE_LSB+:2] == incode);
 
-  // A size change must finish draining
+  a_take_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) ib_take && ib_first |-> settled);
+
+  a_size_once :
+  assert property (@(posedge clk) disable iff (!rst_n) size_change |=> !size_change);
+
+  // A held frame must get in
   a_size_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) size_change |-> ##[0:20000] !size_change);
+  assert property (@(posedge clk) disable iff (!rst_n) size_change |-> ##[0:20000] !hold);
 
 endmodule
 
@@ -220,6 +236,59 @@ module bz_xf_sdf_chk (
 
 endmodule
 
+// A stage changes N only while empty, and every sample entering a stage
+// carries the stage's N, so no frame enters a stage that still holds a frame
+// of another N
+module bz_xf_pipe_chk (
+    clk,
+    rst_n,
+    stage_ncode,
+    post_ncode,
+    stage_busy,
+    post_busy,
+    stage_in_valid,
+    stage_in_ncode,
+    post_in_valid,
+    post_in_ncode
+);
+
+  parameter integer NSTAGE = 8;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [2*NSTAGE-1:0] stage_ncode;
+  input logic [NSTAGE-1:0] post_ncode;
+  input logic [NSTAGE-1:0] stage_busy;
+  input logic [NSTAGE/2-1:0] post_busy;
+  input logic [NSTAGE-1:0] stage_in_valid;
+  input logic [2*NSTAGE-1:0] stage_in_ncode;
+  input logic [NSTAGE/2-1:0] post_in_valid;
+  input logic [NSTAGE-1:0] post_in_ncode;
+
+  genvar k;
+  generate
+    for (k = 0; k < NSTAGE; k++) begin : g_stage
+      a_stage_enter :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stage_in_valid[k] |-> stage_in_ncode[2*k+:2] == stage_ncode[2*k+:2]);
+
+      a_stage_change :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stage_busy[k] |=> $stable(stage_ncode[2*k+:2]));
+    end
+    for (k = 0; k < NSTAGE / 2; k++) begin : g_post
+      a_post_enter :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          post_in_valid[k] |-> post_in_ncode[2*k+:2] == post_ncode[2*k+:2]);
+
+      a_post_change :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          post_busy[k] |=> $stable(post_ncode[2*k+:2]));
+    end
+  endgenerate
+
+endmodule
+
 bind bz_xform bz_xform_chk u_bz_xform_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -248,10 +317,44 @@ bind bz_xform bz_xform_chk u_bz_xform_chk (
     .xf_xb_last(xf_xb_last),
     .xf_ib_count(u_ibuf.xf_ib_count_q),
     .xf_ib_read(u_ibuf.xf_ib_read),
-    .ncode(xf_ncode_q),
+    .ib_take(xf_ib_take),
+    .ib_first(xf_ib_first),
+    .ib_pt(xf_ib_pt),
+    .incode(xf_incode_q),
+    .dncode(xf_dncode_q),
+    .settled(xf_settled),
     .pend(xf_pend_q),
     .size_change(xf_size_change),
-    .drained(xf_drained)
+    .hold(xf_hold)
+);
+
+bind bz_xf_pipe bz_xf_pipe_chk #(
+    .NSTAGE(NSTAGE)
+) u_bz_xf_pipe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stage_ncode(xf_stage_ncode_q),
+    .post_ncode(xf_post_ncode_q),
+    .stage_busy(xf_stage_busy),
+    .post_busy(xf_post_busy),
+    .stage_in_valid(xf_node_valid[NSTAGE-1:0]),
+    .stage_in_ncode({
+      xf_node_pt[7][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[6][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[5][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[4][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[3][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[2][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[1][BZ_PT_NCODE_LSB+:2],
+      xf_node_pt[0][BZ_PT_NCODE_LSB+:2]
+    }),
+    .post_in_valid(xf_mid_valid),
+    .post_in_ncode({
+      xf_mid_pt[3][BZ_PT_NCODE_LSB+:2],
+      xf_mid_pt[2][BZ_PT_NCODE_LSB+:2],
+      xf_mid_pt[1][BZ_PT_NCODE_LSB+:2],
+      xf_mid_pt[0][BZ_PT_NCODE_LSB+:2]
+    })
 );
 
 bind bz_xf_sdf bz_xf_sdf_chk #(

@@ -28,4 +28,8 @@ localparam [1:0] XF_POST_SCALE_TW = 2'd2;
 // Frames in flight between IDFT input and DFT write-back
 localparam integer XF_PEND_W = 4;
 
+// Spacing of frames across a change of N, in enabled cycles
+localparam integer XF_GAP_W = 11;
+localparam integer XF_SETTLE_W = 4;
+
 // verilator lint_on UNUSEDPARAM

@@ -3,6 +3,9 @@
 // The DFT runs the delays 128 down to 1 and the IDFT 1 up to 128. Shorter
 // frames bypass the stages at the end (DFT) or at the start (IDFT), so the lone
 // radix-2 stage of N = 128 comes last in the DFT and first in the IDFT.
+// Every stage keeps its own N and takes the N of the stage before it whenever
+// it is empty, so a change of N walks down the pipe behind the last frame of
+// the old N. The caller spaces the frames so that none catches up with it.
 module bz_xf_pipe (
     clk,
     rst_n,
@@ -15,8 +18,7 @@ module bz_xf_pipe (
     xf_pipe_out_valid,
     xf_pipe_out_data,
     xf_pipe_out_pt,
-    xf_pipe_out_first,
-    xf_pipe_busy
+    xf_pipe_out_first
 );
   `include "bz_defs.vh"
   `include "bz_xf.vh"
@@ -34,13 +36,14 @@ module bz_xf_pipe (
   output wire [XF_SAMPLE_W-1:0] xf_pipe_out_data;
   output wire [BZ_PT_W-1:0] xf_pipe_out_pt;
   output wire xf_pipe_out_first;
-  output wire xf_pipe_busy;
 
   localparam integer NSTAGE = 8;
   localparam integer MW = BZ_MANT_W;
 
-  // log2 N
-  wire [3:0] xf_pipe_nlog = (xf_pipe_ncode == BZ_N64) ? 4'd6 : (xf_pipe_ncode == BZ_N128) ? 4'd7 : 4'd8;
+  function [3:0] nlog;
+    input [1:0] ncode;
+    nlog = (ncode == BZ_N64) ? 4'd6 : (ncode == BZ_N128) ? 4'd7 : 4'd8;
+  endfunction
 
   // Stage k reads node k, and the pair ending at stage 2j+1 feeds post j
   // through mid node j
@@ -54,6 +57,47 @@ module bz_xf_pipe (
   wire [NSTAGE/2-1:0] xf_mid_first;
   wire [NSTAGE-1:0] xf_stage_busy;
   wire [NSTAGE/2-1:0] xf_post_busy;
+
+  // N of each stage and post stage, taken from the one before while empty
+  reg [2*NSTAGE-1:0] xf_stage_ncode_q;
+  reg [NSTAGE-1:0] xf_post_ncode_q;
+  wire [2*NSTAGE-1:0] xf_stage_ncode_up;
+  wire [NSTAGE-1:0] xf_post_ncode_up;
+
+  genvar elem;
+  generate
+    for (elem = 0; elem < NSTAGE; elem = elem + 1) begin : g_ncode
+      if (elem == 0) begin : g_first
+        assign xf_stage_ncode_up[1:0] = xf_pipe_ncode;
+      end else if (elem % 2 == 0) begin : g_after_post
+        assign xf_stage_ncode_up[2*elem+:2] = xf_post_ncode_q[elem-2+:2];
+      end else begin : g_in_pair
+        assign xf_stage_ncode_up[2*elem+:2] = xf_stage_ncode_q[2*elem-2+:2];
+      end
+      if (elem % 2 == 1) begin : g_post
+        assign xf_post_ncode_up[elem-1+:2] = xf_stage_ncode_q[2*elem+:2];
+      end
+    end
+  endgenerate
+
+  integer idx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xf_stage_ncode_q <= {NSTAGE{BZ_N256}};
+      xf_post_ncode_q  <= {(NSTAGE / 2) {BZ_N256}};
+    end else begin
+      for (idx = 0; idx < NSTAGE; idx = idx + 1) begin
+        if (!xf_stage_busy[idx]) begin
+          xf_stage_ncode_q[2*idx+:2] <= xf_stage_ncode_up[2*idx+:2];
+        end
+      end
+      for (idx = 0; idx < NSTAGE / 2; idx = idx + 1) begin
+        if (!xf_post_busy[idx]) begin
+          xf_post_ncode_q[2*idx+:2] <= xf_post_ncode_up[2*idx+:2];
+        end
+      end
+    end
+  end
 
   // Sign-extend the 18-bit input parts onto the butterfly width
   genvar part;
@@ -83,12 +127,13 @@ module bz_xf_pipe (
 
       // Per-channel delay of this stage at the frame's N
       localparam [3:0] STAGE_IDX = stage;
+      wire [3:0] stage_nlog = nlog(xf_stage_ncode_q[2*stage+:2]);
       if (INVERSE != 0) begin : g_inv_cfg
-        assign bypass = (STAGE_IDX + xf_pipe_nlog < 4'd8);
-        assign log2d  = STAGE_IDX[XF_LOG2D_W-1:0] + xf_pipe_nlog[XF_LOG2D_W-1:0];
+        assign bypass = (STAGE_IDX + stage_nlog < 4'd8);
+        assign log2d  = STAGE_IDX[XF_LOG2D_W-1:0] + stage_nlog[XF_LOG2D_W-1:0];
       end else begin : g_fwd_cfg
-        assign bypass = (STAGE_IDX >= xf_pipe_nlog);
-        assign log2d  = xf_pipe_nlog[XF_LOG2D_W-1:0] - 3'd1 - STAGE_IDX[XF_LOG2D_W-1:0];
+        assign bypass = (STAGE_IDX >= stage_nlog);
+        assign log2d  = stage_nlog[XF_LOG2D_W-1:0] - 3'd1 - STAGE_IDX[XF_LOG2D_W-1:0];
       end
 
       bz_xf_sdf #(
@@ -119,17 +164,24 @@ module bz_xf_pipe (
       end else begin : g_to_post
         wire [1:0] xf_post_mode;
         wire [XF_LOG2D_W-1:0] xf_post_log2d;
+        wire [3:0] post_nlog = nlog(xf_post_ncode_q[stage-1+:2]);
+        wire post_bypass;
+        wire [XF_LOG2D_W-1:0] post_stage_log2d;
 
         // The forward twiddle belongs to this stage's block length, the
         // inverse one to the next stage's
         if (INVERSE != 0) begin : g_inv_post
-          assign xf_post_mode = bypass ? XF_POST_BYPASS :
+          assign post_bypass = (STAGE_IDX + post_nlog < 4'd8);
+          assign post_stage_log2d = STAGE_IDX[XF_LOG2D_W-1:0] + post_nlog[XF_LOG2D_W-1:0];
+          assign xf_post_mode = post_bypass ? XF_POST_BYPASS :
               (stage == NSTAGE - 1) ? XF_POST_SCALE : XF_POST_SCALE_TW;
-          assign xf_post_log2d = log2d + 1'b1;
+          assign xf_post_log2d = post_stage_log2d + 1'b1;
         end else begin : g_fwd_post
-          assign xf_post_mode = bypass ? XF_POST_BYPASS :
-              (log2d != {XF_LOG2D_W{1'b0}}) ? XF_POST_SCALE_TW : XF_POST_SCALE;
-          assign xf_post_log2d = log2d;
+          assign post_bypass = (STAGE_IDX >= post_nlog);
+          assign post_stage_log2d = post_nlog[XF_LOG2D_W-1:0] - 3'd1 - STAGE_IDX[XF_LOG2D_W-1:0];
+          assign xf_post_mode = post_bypass ? XF_POST_BYPASS :
+              (post_stage_log2d != {XF_LOG2D_W{1'b0}}) ? XF_POST_SCALE_TW : XF_POST_SCALE;
+          assign xf_post_log2d = post_stage_log2d;
         end
 
         assign xf_mid_valid[stage/2] = out_valid;
@@ -174,6 +226,5 @@ module bz_xf_pipe (
   assign xf_pipe_out_valid = xf_node_valid[NSTAGE];
   assign xf_pipe_out_pt = xf_node_pt[NSTAGE];
   assign xf_pipe_out_first = xf_node_first[NSTAGE];
-  assign xf_pipe_busy = (|xf_stage_busy) || (|xf_post_busy);
 
 endmodule

@@ -87,7 +87,7 @@ def sample_hex(lanes):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--scenario", required=True, choices=("mixed", "stream", "drain"))
+    parser.add_argument("--scenario", required=True, choices=("mixed", "stream", "drain", "switch"))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -100,6 +100,13 @@ def main():
     elif args.scenario == "drain":
         sizes = [64, 128, 256, 256, 128, 64]
         gaps = [0] + [1500] * (len(sizes) - 1)
+    elif args.scenario == "switch":
+        # Every ordered pair of sizes back to back, then a shuffled tail
+        sizes = [256, 64, 256, 128, 64, 128, 256, 256, 64, 64, 128, 128]
+        tail = [64, 128, 256] * 3
+        rng.shuffle(tail)
+        sizes += tail
+        gaps = [0] * len(sizes)
     else:
         sizes = [rng.choice((64, 128, 256)) for _ in range(14)]
         gaps = [rng.choice((0, 0, 0, 5, 40, 300)) for _ in sizes]
@@ -108,7 +115,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     meta, idft_in, idft_out, dft_in, dft_out = [], [], [], [], []
     for index, n in enumerate(sizes):
-        final = 1 if (args.scenario == "mixed" and rng.random() < 0.3) else 0
+        final = 1 if (args.scenario in ("mixed", "switch") and rng.random() < 0.3) else 0
         hdl = index % 4
         pt = pack_pt(hdl, n, final, 1 if index % 3 == 0 else 0)
         meta.append("{:08x}".format((gaps[index] << 16) | (final << 8) | pt))

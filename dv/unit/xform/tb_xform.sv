@@ -8,6 +8,7 @@ module tb_xform;
   localparam integer SAMPLE_W = 2 * BZ_CPLX_W;
   localparam integer LATENCY_BUDGET = 35;
   localparam integer TIMEOUT = 400000;
+  localparam integer DEMAP_LAT = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,7 +22,7 @@ module tb_xform;
   logic sol_e_last = 1'b0;
   logic xf_idft_pop;
   logic xf_i_valid;
-  logic dm_i_ready = 1'b0;
+  logic dm_i_ready;
   logic [SAMPLE_W-1:0] xf_i_data;
   logic [BZ_LOG2NMAX-1:0] xf_i_n;
   logic [1:0] xf_i_c;
@@ -101,7 +102,6 @@ module tb_xform;
   int pops = 0;
   int pop_frame = 0;
   int pop_frame_end = -1;
-  int dft_queue[$];
   int dframes[$];
   int idft_frames_out = 0;
   int dft_frames_out = 0;
@@ -180,15 +180,26 @@ module tb_xform;
     end
   endtask
 
-  // Demapper side of the IDFT: random stalls
+  // Demapper side of the IDFT. As in the demapper, a held first sample stops
+  // only the IDFT, and a frozen pipeline stops both the IDFT and the samples
+  // on their way to the DFT.
+  logic dm_en = 1'b0;
+  logic dm_hold = 1'b0;
+  assign dm_i_ready = rst_n && dm_en && !dm_hold;
+
   always @(posedge clk) begin
-    dm_i_ready <= rst_n && ($urandom_range(99) >= stall_pct);
+    dm_en <= rst_n && ($urandom_range(99) >= dm_gap_pct);
+    dm_hold <= ($urandom_range(99) < stall_pct);
   end
 
   // IDFT output check
   int ipos = 0;
   longint iprev = 0;
   always @(posedge clk) begin
+    automatic bit to_dft = rst_n && xf_i_valid && dm_i_ready && (idft_checked < num_idft_out) &&
+        !frame_final(idft_frames_out);
+    automatic int dft_frame = idft_frames_out;
+    automatic int dft_pos = ipos;
     if (rst_n && xf_i_valid && dm_i_ready) begin
       automatic int frame = idft_frames_out;
       automatic int n = frame_n(frame);
@@ -212,7 +223,6 @@ module tb_xform;
           if (latency > max_idft_latency) max_idft_latency = latency;
           if (check_latency && latency > LATENCY_BUDGET)
             fail($sformatf("IDFT frame %0d: first output %0d cycles after the last input", frame, latency));
-          if (!frame_final(frame)) dft_queue.push_back(frame);
         end else if (enabled_cycle != iprev + 1) begin
           fail($sformatf("IDFT frame %0d position %0d: output gap", frame, ipos));
         end
@@ -225,36 +235,51 @@ module tb_xform;
         idft_frames_out++;
       end
     end
+    demap_step(to_dft, dft_frame, dft_pos);
   end
 
-  // Demapper side of the DFT: frames in order, random gaps
-  task automatic dft_source();
-    automatic int sample = 0;
-    forever begin
-      int frame;
-      int n;
-      while (dft_queue.size() == 0) begin
-        dm_d_valid <= 1'b0;
-        @(posedge clk);
-      end
-      frame = dft_queue.pop_front();
-      n = frame_n(frame);
-      for (int pos = 0; pos < 4 * n; pos++) begin
-        while ($urandom_range(99) < dm_gap_pct) begin
-          dm_d_valid <= 1'b0;
-          @(posedge clk);
-        end
+  // Demapper pipeline to the DFT: each accepted sample of a non-final frame
+  // arrives DEMAP_LAT enabled cycles later
+  logic line_valid[1:DEMAP_LAT];
+  int line_frame[1:DEMAP_LAT];
+  int line_pos[1:DEMAP_LAT];
+  int dft_sample = 0;
+
+  task automatic clear_line();
+    for (int k = 1; k <= DEMAP_LAT; k++) line_valid[k] = 1'b0;
+    dm_d_valid <= 1'b0;
+    dft_sample = 0;
+  endtask
+
+  initial clear_line();
+
+  task automatic demap_step(bit push, int push_frame, int push_pos);
+    dm_d_valid <= 1'b0;
+    if (rst_n) begin
+      if (dm_en && line_valid[DEMAP_LAT]) begin
+        automatic int frame = line_frame[DEMAP_LAT];
+        automatic int pos = line_pos[DEMAP_LAT];
+        automatic int n = frame_n(frame);
         dm_d_valid <= 1'b1;
-        dm_d_data <= dft_in[sample];
+        dm_d_data <= dft_in[dft_sample];
         dm_d_n <= pos / 4;
         dm_d_c <= pos % 4;
         dm_d_pt <= meta[frame][BZ_PT_W-1:0];
         dm_d_first <= (pos == 0);
-        if (pos == 0) dframes.push_back(frame);
         dm_d_last <= (pos == 4 * n - 1);
-        sample++;
-        @(posedge clk);
-        if (pos == 4 * n - 1) dft_last_in[frame] = cycle;
+        if (pos == 0) dframes.push_back(frame);
+        if (pos == 4 * n - 1) dft_last_in[frame] = cycle + 1;
+        dft_sample++;
+      end
+      if (dm_en) begin
+        for (int k = DEMAP_LAT; k > 1; k--) begin
+          line_valid[k] = line_valid[k-1];
+          line_frame[k] = line_frame[k-1];
+          line_pos[k] = line_pos[k-1];
+        end
+        line_valid[1] = push;
+        line_frame[1] = push_frame;
+        line_pos[1] = push_pos;
       end
     end
   endtask
@@ -329,11 +354,10 @@ module tb_xform;
     if (reset_cycle > 0) begin
       fork
         solver_source();
-        dft_source();
       join_none
       repeat (reset_cycle) @(posedge clk);
-      $display("xform %s: reset at cycle %0d with %0d IDFT samples and %0d DFT subcarriers out, engine busy %b%b",
-               vec_dir, reset_cycle, idft_checked, dft_checked, dut.xf_idft_busy, dut.xf_dft_busy);
+      $display("xform %s: reset at cycle %0d with %0d IDFT samples and %0d DFT subcarriers out", vec_dir,
+               reset_cycle, idft_checked, dft_checked);
       rst_n <= 1'b0;
       disable fork;
       sol_e_valid <= 1'b0;
@@ -348,7 +372,7 @@ module tb_xform;
       dpos = 0;
       dframe_index = 0;
       dframes.delete();
-      dft_queue.delete();
+      clear_line();
       pops = 0;
       pop_frame = 0;
       pop_frame_end = -1;
@@ -359,7 +383,6 @@ module tb_xform;
 
     fork
       solver_source();
-      dft_source();
     join_none
 
     fork
