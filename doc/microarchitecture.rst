@@ -193,7 +193,10 @@ xf_i_first, xf_i_last         1, 1   first and last cycle of the frame
 ============================= ====== ==============================================
 
 Demapper output to the DFT, same layout, non-final passes only. The DFT never
-refuses a sample.
+refuses a sample. Every sample reaches the DFT a fixed number of demapper
+pipeline cycles after the IDFT handed it over, and the IDFT stops whenever
+that pipeline stops, so two samples reach the DFT at least as many cycles
+apart as the IDFT's enabled cycles between them.
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
@@ -219,12 +222,44 @@ xf_xb_last                    1      last subcarrier of the frame
 ============================= ====== ==============================================
 
 A frame's outputs drain at full rate after its last input whether or not
-another frame follows. The next frame may start at any time. Only a change of N
-inserts a drain gap: a frame of another N waits at the IDFT input until the
-IDFT is empty and every non-final frame has been written back by the DFT. This
-costs about one round trip, and it relies on every non-final pass sending
-exactly one frame into the DFT. An erased block's single pass is its final
-pass.
+another frame follows. The next frame of the same N may start at any time.
+The IDFT output and the DFT write-back take the frame length from each
+sample's pass tag.
+
+Each butterfly stage and each scale and twiddle stage keeps its own N code,
+and takes the code of the stage before it in any cycle in which it holds no
+sample. A change of N therefore follows the last frame of the old N down the
+pipe, one stage at a time, and no stage ever holds two frames of different N.
+The first DFT stage takes the code of a frame's first sample as the sample
+enters the DFT input register. At the IDFT input the new code is set as soon
+as the previous frame is in, and the first sample of the new frame waits 16
+cycles so that the code has reached the stages that the new N bypasses.
+
+A frame of a larger N never catches up with the frame ahead of it, but a
+frame of a smaller N does, because its stages are shorter. It may enter the
+IDFT only once the previous frame is far enough ahead. The DFT cannot hold
+back its input, so the IDFT input also spaces a non-final frame from the last
+non-final frame before it, by the DFT's own spacing plus the difference of
+the two IDFT latencies. This is skipped when no non-final frame is in flight.
+Spacings are counted in enabled cycles from the last input of the earlier
+frame to the first input of the later one:
+
+============== ============ ==========================
+Change of N    IDFT         DFT, seen at the IDFT input
+============== ============ ==========================
+256 to 64      908          1,554
+256 to 128     774          1,031
+128 to 64      394          527
+to a larger N  16           none
+============== ============ ==========================
+
+For example, a final pass at N = 256 followed by pass 1 at N = 64 enters 908
+cycles after the last input of the final pass. Waiting for both directions to
+drain instead took about one round trip. The figures follow from the stage
+latencies. With any of them one cycle shorter, the back-to-back runs of
+``make test-xform`` fail a stage assertion. The spacing relies on every
+non-final pass sending exactly one frame into the DFT. An erased block's
+single pass is its final pass.
 
 Demapper and sequencer
 ----------------------

@@ -21,7 +21,9 @@ model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H
 ``dv/unit/solver``  ``make test-solver``   solver and reciprocal against scipy.linalg
                                            and the model, pivot floor
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
-                                           numpy.fft and the scaling schedule
+                                           numpy.fft and the scaling schedule, frames
+                                           of different N back to back at the least
+                                           spacing
 ``bz_tb``           ``make test-top``      central build, every case not named ``dist_``
 ``bz_tbd``          ``make test-dist``     distributed build, the ``dist_`` cases
 =================== ====================== ===============================================
