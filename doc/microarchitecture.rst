@@ -247,13 +247,13 @@ frame to the first input of the later one:
 ============== ============ ==========================
 Change of N    IDFT         DFT, seen at the IDFT input
 ============== ============ ==========================
-256 to 64      908          1,554
+256 to 64      909          1,556
 256 to 128     774          1,031
-128 to 64      394          527
+128 to 64      395          529
 to a larger N  16           none
 ============== ============ ==========================
 
-For example, a final pass at N = 256 followed by pass 1 at N = 64 enters 908
+For example, a final pass at N = 256 followed by pass 1 at N = 64 enters 909
 cycles after the last input of the final pass. Waiting for both directions to
 drain instead took about one round trip. The figures follow from the stage
 latencies. With any of them one cycle shorter, the back-to-back runs of
@@ -329,9 +329,9 @@ trip of a pass stays within the 2,452 cycles that full load allows.
 Path                           Budget     As built
 ============================== ========== ==========
 Solver, input to last e        160        143
-IDFT beyond its last input     35         32
+IDFT beyond its last input     35         35
 Demapper                       20         20
-DFT beyond its last input      35         31
+DFT beyond its last input      35         34
 Scalars after the solver sum   10         36
 ============================== ========== ==========
 

@@ -289,6 +289,30 @@ module bz_xf_pipe_chk (
 
 endmodule
 
+// The table address of a frame's first sample is 0 without a case of its own
+module bz_xf_post_chk (
+    clk,
+    rst_n,
+    enable,
+    live,
+    tw,
+    first,
+    addr
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic enable;
+  input logic live;
+  input logic tw;
+  input logic first;
+  input logic [7:0] addr;
+
+  a_first_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && live && tw && first |-> addr == 8'd0);
+
+endmodule
+
 bind bz_xform bz_xform_chk u_bz_xform_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -370,4 +394,14 @@ bind bz_xf_sdf bz_xf_sdf_chk #(
     .pop(xf_sdf_pop),
     .pend(xf_sdf_pend_q),
     .occ(xf_sdf_occ_q)
+);
+
+bind bz_xf_post bz_xf_post_chk u_bz_xf_post_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(xf_post_enable),
+    .live(xf_post_in_live),
+    .tw(xf_post_tw),
+    .first(xf_post_in_first),
+    .addr(xf_post_tw_addr_q)
 );

@@ -58,6 +58,10 @@ module bz_xf_ibuf (
       .ram_rd_data(xf_ib_word)
   );
 
+  // Both counts are formed ahead, so that the late read decision only selects
+  wire [ADDR_W:0] xf_ib_count_more = xf_ib_count_q + {{ADDR_W{1'b0}}, sol_e_valid};
+  wire [ADDR_W:0] xf_ib_count_less = xf_ib_count_more - 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xf_ib_wr_ptr_q <= {ADDR_W{1'b0}};
@@ -74,7 +78,7 @@ module bz_xf_ibuf (
       if (xf_ib_read) begin
         xf_ib_rd_ptr_q <= xf_ib_rd_ptr_q + 1'b1;
       end
-      xf_ib_count_q <= xf_ib_count_q + {{ADDR_W{1'b0}}, sol_e_valid} - {{ADDR_W{1'b0}}, xf_ib_read};
+      xf_ib_count_q <= xf_ib_read ? xf_ib_count_less : xf_ib_count_more;
       if (xf_ib_read) begin
         xf_ib_word_valid_q <= 1'b1;
       end else if (xf_ib_pair_done) begin

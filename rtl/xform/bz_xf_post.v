@@ -1,8 +1,9 @@
 // Scale and twiddle after a butterfly pair, two lanes.
 // Every active post stage halves with rounding. A twiddle stage then looks up
 // W_L^(n3 (n1 + 2 n2)) from the sample position in a 256-point table and
-// multiplies, conjugated for the inverse transform. The table word and the
-// scaled sample are copied into one operand register per product first.
+// multiplies, conjugated for the inverse transform. Each product is formed as
+// four partial products of 9-bit halves, and the sums of a lane's products are
+// taken in a low part and a high part first and joined in the last stage.
 module bz_xf_post (
     clk,
     rst_n,
@@ -41,6 +42,9 @@ module bz_xf_post (
 
   localparam integer MW = BZ_MANT_W;
   localparam integer SUM_W = XF_PROD_W + 2;
+  localparam integer HW = MW / 2;
+  localparam integer LOW_W = 21;
+  localparam integer HIGH_W = 20;
 
   wire xf_post_bypass = (xf_post_cfg_mode == XF_POST_BYPASS);
   wire xf_post_tw = (xf_post_cfg_mode == XF_POST_SCALE_TW) && (HAS_TW != 0);
@@ -60,7 +64,10 @@ module bz_xf_post (
   reg xf_post_valid_t4;
   reg xf_post_first_t4;
   reg [BZ_PT_W-1:0] xf_post_pt_t4;
-  wire [4*MW-1:0] xf_post_y_t4;
+  reg xf_post_valid_t5;
+  reg xf_post_first_t5;
+  reg [BZ_PT_W-1:0] xf_post_pt_t5;
+  wire [4*MW-1:0] xf_post_y_t5;
 
   // Twiddle exponent from the per-channel position m = pos / 4. We form the
   // table address of the next expected position a cycle ahead, because the
@@ -87,9 +94,11 @@ module bz_xf_post (
   wire [2:0] xf_post_tw_shift = 3'd6 - xf_post_cfg_log2d;
   reg [XF_TW_ADDR_W-1:0] xf_post_tw_addr_q;
 
-  // Position 0 has address 0. Unread in the last post stage.
+  // Position 0 has address 0. The address formed after the last sample of a
+  // whole frame is 0 as well, so a first sample needs no case of its own on
+  // the table's path. Unread in the last post stage.
   // verilator lint_off UNUSEDSIGNAL
-  wire [XF_TW_ADDR_W-1:0] xf_post_tw_addr = xf_post_in_first ? {XF_TW_ADDR_W{1'b0}} : xf_post_tw_addr_q;
+  wire [XF_TW_ADDR_W-1:0] xf_post_tw_addr = xf_post_tw_addr_q;
   // verilator lint_on UNUSEDSIGNAL
 
   // Unread in the last post stage, which has no table
@@ -145,6 +154,9 @@ module bz_xf_post (
       xf_post_valid_t4 <= 1'b0;
       xf_post_first_t4 <= 1'b0;
       xf_post_pt_t4 <= {BZ_PT_W{1'b0}};
+      xf_post_valid_t5 <= 1'b0;
+      xf_post_first_t5 <= 1'b0;
+      xf_post_pt_t5 <= {BZ_PT_W{1'b0}};
     end else if (xf_post_enable) begin
       if (xf_post_in_live) begin
         xf_post_pos_q <= xf_post_pos_next;
@@ -162,6 +174,9 @@ module bz_xf_post (
       xf_post_valid_t4 <= xf_post_valid_t3;
       xf_post_first_t4 <= xf_post_first_t3;
       xf_post_pt_t4 <= xf_post_pt_t3;
+      xf_post_valid_t5 <= xf_post_valid_t4;
+      xf_post_first_t5 <= xf_post_first_t4;
+      xf_post_pt_t5 <= xf_post_pt_t4;
     end
   end
 
@@ -171,7 +186,7 @@ module bz_xf_post (
     end
   end
 
-  // Operand copies, then products, each 18 x 18 in its own stage
+  // Operand copies, partial products, part sums, then the joined sum
   genvar lane;
   generate
     if (HAS_TW != 0) begin : g_mul
@@ -181,89 +196,107 @@ module bz_xf_post (
         wire signed [MW-1:0] w_re = xf_post_w_t1[0+:MW];
         wire signed [MW-1:0] w_im = xf_post_w_t1[MW+:MW];
 
-        // One copy per product to keep the table word off a shared fan-out.
-        // The keep stops synthesis from merging the equal copies again.
-        (* keep *) reg signed [MW-1:0] x_rr_t2;
-        (* keep *) reg signed [MW-1:0] w_rr_t2;
-        (* keep *) reg signed [MW-1:0] x_ii_t2;
-        (* keep *) reg signed [MW-1:0] w_ii_t2;
-        (* keep *) reg signed [MW-1:0] x_ri_t2;
-        (* keep *) reg signed [MW-1:0] w_ri_t2;
-        (* keep *) reg signed [MW-1:0] x_ir_t2;
-        (* keep *) reg signed [MW-1:0] w_ir_t2;
-        reg signed [XF_PROD_W-1:0] p_rr_t3;
-        reg signed [XF_PROD_W-1:0] p_ii_t3;
-        reg signed [XF_PROD_W-1:0] p_ri_t3;
-        reg signed [XF_PROD_W-1:0] p_ir_t3;
-        reg [MW-1:0] y_re_t4;
-        reg [MW-1:0] y_im_t4;
-        wire signed [SUM_W-1:0] rnd_half = {
-          {(SUM_W - BZ_TW_FRAC) {1'b0}}, 1'b1, {(BZ_TW_FRAC - 1) {1'b0}}
-        };
-        wire signed [SUM_W-1:0] rr = {{(SUM_W - XF_PROD_W) {p_rr_t3[XF_PROD_W-1]}}, p_rr_t3};
-        wire signed [SUM_W-1:0] ii = {{(SUM_W - XF_PROD_W) {p_ii_t3[XF_PROD_W-1]}}, p_ii_t3};
-        wire signed [SUM_W-1:0] ri = {{(SUM_W - XF_PROD_W) {p_ri_t3[XF_PROD_W-1]}}, p_ri_t3};
-        wire signed [SUM_W-1:0] ir = {{(SUM_W - XF_PROD_W) {p_ir_t3[XF_PROD_W-1]}}, p_ir_t3};
+        wire load = xf_post_enable && xf_post_valid_t1 && xf_post_tw;
+        wire mul = xf_post_enable && xf_post_valid_t2;
+        wire signed [MW-1:0] p_hh_t3[0:3];
+        wire signed [MW-1:0] p_hl_t3[0:3];
+        wire signed [MW-1:0] p_lh_t3[0:3];
+        wire [MW-1:0] p_ll_t3[0:3];
+        wire [LOW_W-1:0] low[0:3];
+        wire signed [HIGH_W-1:0] high[0:3];
+        reg [LOW_W-BZ_TW_FRAC-1:0] low_re_t4;
+        reg [LOW_W-BZ_TW_FRAC-1:0] low_im_t4;
+        reg signed [HIGH_W-1:0] high_re_t4;
+        reg signed [HIGH_W-1:0] high_im_t4;
+        reg [MW-1:0] y_re_t5;
+        reg [MW-1:0] y_im_t5;
+
+        // Products rr, ii, ri and ir
+        genvar prod;
+        for (prod = 0; prod < 4; prod = prod + 1) begin : g_prod
+          wire [MW-1:0] x = (prod == 0 || prod == 2) ? x_re : x_im;
+          wire [MW-1:0] w = (prod == 0 || prod == 3) ? w_re : w_im;
+
+          bz_xf_pprod u_pprod (
+              .clk       (clk),
+              .xf_pp_load(load),
+              .xf_pp_mul (mul),
+              .xf_pp_x   (x),
+              .xf_pp_w   (w),
+              .xf_pp_hh  (p_hh_t3[prod]),
+              .xf_pp_hl  (p_hl_t3[prod]),
+              .xf_pp_lh  (p_lh_t3[prod]),
+              .xf_pp_ll  (p_ll_t3[prod])
+          );
+
+          // The product is high * 2^18 + low, low unsigned
+          wire [HW:0] mid = {1'b0, p_hl_t3[prod][HW-1:0]} + {1'b0, p_lh_t3[prod][HW-1:0]};
+          assign low[prod] = {{(LOW_W - MW) {1'b0}}, p_ll_t3[prod]} + {{(LOW_W - 2 * HW - 1) {1'b0}}, mid, {HW{1'b0}}};
+          assign high[prod] = {{(HIGH_W - MW) {p_hh_t3[prod][MW-1]}}, p_hh_t3[prod]} +
+              {{(HIGH_W - HW) {p_hl_t3[prod][MW-1]}}, p_hl_t3[prod][MW-1:HW]} +
+              {{(HIGH_W - HW) {p_lh_t3[prod][MW-1]}}, p_lh_t3[prod][MW-1:HW]};
+        end
+
+        // Exact sums with the rounding constant, in two parts. A difference
+        // moves 3 * 2^18 from the high part to the low part, so that the low
+        // part is never negative and joins without a sign extension.
+        wire [LOW_W-1:0] rnd_half = {{(LOW_W - BZ_TW_FRAC) {1'b0}}, 1'b1, {(BZ_TW_FRAC - 1) {1'b0}}};
+        wire [LOW_W-1:0] low_bias = {{(LOW_W - 2 * HW - 2) {1'b0}}, 2'd3, {(2 * HW) {1'b0}}};
+        wire signed [HIGH_W-1:0] high_bias = 3;
         // Low bits are rounded away
         // verilator lint_off UNUSEDSIGNAL
-        wire signed [SUM_W-1:0] y_re;
-        wire signed [SUM_W-1:0] y_im;
+        wire [LOW_W-1:0] low_re;
+        wire [LOW_W-1:0] low_im;
         // verilator lint_on UNUSEDSIGNAL
-        wire signed [SUM_W-BZ_TW_FRAC-1:0] y_re_sh = y_re[SUM_W-1:BZ_TW_FRAC];
-        wire signed [SUM_W-BZ_TW_FRAC-1:0] y_im_sh = y_im[SUM_W-1:BZ_TW_FRAC];
-
-        always @(posedge clk) begin
-          if (xf_post_enable && xf_post_valid_t1 && xf_post_tw) begin
-            x_rr_t2 <= x_re;
-            w_rr_t2 <= w_re;
-            x_ii_t2 <= x_im;
-            w_ii_t2 <= w_im;
-            x_ri_t2 <= x_re;
-            w_ri_t2 <= w_im;
-            x_ir_t2 <= x_im;
-            w_ir_t2 <= w_re;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (xf_post_enable && xf_post_valid_t2) begin
-            p_rr_t3 <= x_rr_t2 * w_rr_t2;
-            p_ii_t3 <= x_ii_t2 * w_ii_t2;
-            p_ri_t3 <= x_ri_t2 * w_ri_t2;
-            p_ir_t3 <= x_ir_t2 * w_ir_t2;
-          end
-        end
-
-        // Exact sums with the rounding constant, then saturation
+        wire signed [HIGH_W-1:0] high_re;
+        wire signed [HIGH_W-1:0] high_im;
         if (CONJ != 0) begin : g_conj
-          assign y_re = rr + ii + rnd_half;
-          assign y_im = ir - ri + rnd_half;
+          assign low_re  = low[0] + low[1] + rnd_half;
+          assign high_re = high[0] + high[1];
+          assign low_im  = low[3] - low[2] + rnd_half + low_bias;
+          assign high_im = high[3] - high[2] - high_bias;
         end else begin : g_plain
-          assign y_re = rr - ii + rnd_half;
-          assign y_im = ri + ir + rnd_half;
+          assign low_re  = low[0] - low[1] + rnd_half + low_bias;
+          assign high_re = high[0] - high[1] - high_bias;
+          assign low_im  = low[2] + low[3] + rnd_half;
+          assign high_im = high[2] + high[3];
         end
 
+        always @(posedge clk) begin
+          if (xf_post_enable && xf_post_valid_t3) begin
+            low_re_t4  <= low_re[LOW_W-1:BZ_TW_FRAC];
+            high_re_t4 <= high_re;
+            low_im_t4  <= low_im[LOW_W-1:BZ_TW_FRAC];
+            high_im_t4 <= high_im;
+          end
+        end
+
+        // Join the parts and saturate
+        wire signed [SUM_W-BZ_TW_FRAC-1:0] y_re_sh = {high_re_t4, {(2 * HW - BZ_TW_FRAC) {1'b0}}} +
+            {{(SUM_W - LOW_W) {1'b0}}, low_re_t4};
+        wire signed [SUM_W-BZ_TW_FRAC-1:0] y_im_sh = {high_im_t4, {(2 * HW - BZ_TW_FRAC) {1'b0}}} +
+            {{(SUM_W - LOW_W) {1'b0}}, low_im_t4};
         wire [SUM_W-BZ_TW_FRAC-MW:0] re_top = y_re_sh[SUM_W-BZ_TW_FRAC-1:MW-1];
         wire [SUM_W-BZ_TW_FRAC-MW:0] im_top = y_im_sh[SUM_W-BZ_TW_FRAC-1:MW-1];
         wire re_fits = (&re_top) || !(|re_top);
         wire im_fits = (&im_top) || !(|im_top);
 
         always @(posedge clk) begin
-          if (xf_post_enable && xf_post_valid_t3) begin
-            y_re_t4 <= re_fits ? y_re_sh[MW-1:0] : {y_re_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_re_sh[SUM_W-BZ_TW_FRAC-1]}}};
-            y_im_t4 <= im_fits ? y_im_sh[MW-1:0] : {y_im_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_im_sh[SUM_W-BZ_TW_FRAC-1]}}};
+          if (xf_post_enable && xf_post_valid_t4) begin
+            y_re_t5 <= re_fits ? y_re_sh[MW-1:0] : {y_re_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_re_sh[SUM_W-BZ_TW_FRAC-1]}}};
+            y_im_t5 <= im_fits ? y_im_sh[MW-1:0] : {y_im_sh[SUM_W-BZ_TW_FRAC-1], {(MW - 1) {~y_im_sh[SUM_W-BZ_TW_FRAC-1]}}};
           end
         end
 
-        assign xf_post_y_t4[2*MW*lane+:2*MW] = {y_im_t4, y_re_t4};
+        assign xf_post_y_t5[2*MW*lane+:2*MW] = {y_im_t5, y_re_t5};
       end
     end else begin : g_no_mul
-      assign xf_post_y_t4 = {4 * MW{1'b0}};
+      assign xf_post_y_t5 = {4 * MW{1'b0}};
     end
   endgenerate
 
   // Sign-extend the 18-bit result back onto the butterfly width
-  wire [4*MW-1:0] xf_post_result = xf_post_tw ? xf_post_y_t4 : xf_post_x_t1;
+  wire [4*MW-1:0] xf_post_result = xf_post_tw ? xf_post_y_t5 : xf_post_x_t1;
   wire [XF_WORD_W-1:0] xf_post_result_ext;
   generate
     for (part = 0; part < 4; part = part + 1) begin : g_ext
@@ -273,10 +306,11 @@ module bz_xf_post (
     end
   endgenerate
 
-  assign xf_post_out_valid = xf_post_bypass ? xf_post_in_valid : (xf_post_tw ? xf_post_valid_t4 : xf_post_valid_t1);
+  assign xf_post_out_valid = xf_post_bypass ? xf_post_in_valid : (xf_post_tw ? xf_post_valid_t5 : xf_post_valid_t1);
   assign xf_post_out_data = xf_post_bypass ? xf_post_in_data : xf_post_result_ext;
-  assign xf_post_out_pt = xf_post_bypass ? xf_post_in_pt : (xf_post_tw ? xf_post_pt_t4 : xf_post_pt_t1);
-  assign xf_post_out_first = xf_post_bypass ? xf_post_in_first : (xf_post_tw ? xf_post_first_t4 : xf_post_first_t1);
-  assign xf_post_busy = xf_post_valid_t1 || xf_post_valid_t2 || xf_post_valid_t3 || xf_post_valid_t4;
+  assign xf_post_out_pt = xf_post_bypass ? xf_post_in_pt : (xf_post_tw ? xf_post_pt_t5 : xf_post_pt_t1);
+  assign xf_post_out_first = xf_post_bypass ? xf_post_in_first : (xf_post_tw ? xf_post_first_t5 : xf_post_first_t1);
+  assign xf_post_busy = xf_post_valid_t1 || xf_post_valid_t2 || xf_post_valid_t3 || xf_post_valid_t4 ||
+      xf_post_valid_t5;
 
 endmodule

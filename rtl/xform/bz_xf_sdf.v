@@ -155,24 +155,60 @@ module bz_xf_sdf (
   genvar lane;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      wire signed [XF_W-1:0] a_re = xf_sdf_rd_data[XF_CPLX_W*lane+:XF_W];
-      wire signed [XF_W-1:0] a_im = xf_sdf_rd_data[XF_CPLX_W*lane+XF_W+:XF_W];
-      wire signed [XF_W-1:0] x_re = xf_sdf_x_s1[XF_CPLX_W*lane+:XF_W];
-      wire signed [XF_W-1:0] x_im = xf_sdf_x_s1[XF_CPLX_W*lane+XF_W+:XF_W];
+      wire [XF_W-1:0] a_re = xf_sdf_rd_data[XF_CPLX_W*lane+:XF_W];
+      wire [XF_W-1:0] a_im = xf_sdf_rd_data[XF_CPLX_W*lane+XF_W+:XF_W];
+      wire [XF_W-1:0] x_re = xf_sdf_x_s1[XF_CPLX_W*lane+:XF_W];
+      wire [XF_W-1:0] x_im = xf_sdf_x_s1[XF_CPLX_W*lane+XF_W+:XF_W];
       wire rot_in = (ROT == XF_ROT_IN_MJ) && xf_sdf_rot_s1;
       wire rot_diff = (ROT == XF_ROT_DIFF_PJ) && xf_sdf_rot_s1;
 
-      // -j on the second input: (re, im) -> (im, -re)
-      wire signed [XF_W-1:0] b_re = rot_in ? x_im : x_re;
-      wire signed [XF_W-1:0] b_im = rot_in ? -x_re : x_im;
-      wire signed [XF_W-1:0] sum_re = a_re + b_re;
-      wire signed [XF_W-1:0] sum_im = a_im + b_im;
-      wire signed [XF_W-1:0] diff_re = a_re - b_re;
-      wire signed [XF_W-1:0] diff_im = a_im - b_im;
+      // -j on the second input, (re, im) -> (im, -re), and +j on the
+      // difference, (re, im) -> (-im, re). Each signed part gets its own adder
+      // rather than a negation behind the butterfly, which would not fit.
+      wire [XF_W-1:0] b_re = rot_in ? x_im : x_re;
+      wire [XF_W-1:0] sum_re;
+      wire [XF_W-1:0] diff_re;
+      wire [XF_W-1:0] sum_im;
+      wire [XF_W-1:0] diff_im;
+      wire [XF_W-1:0] diff_im_neg;
 
-      // +j on the difference: (re, im) -> (-im, re)
+      bz_xf_csadd u_sum_re (
+          .xf_cs_a    (a_re),
+          .xf_cs_b    (b_re),
+          .xf_cs_carry(1'b0),
+          .xf_cs_sum  (sum_re)
+      );
+
+      bz_xf_csadd u_diff_re (
+          .xf_cs_a    (a_re),
+          .xf_cs_b    (~b_re),
+          .xf_cs_carry(1'b1),
+          .xf_cs_sum  (diff_re)
+      );
+
+      bz_xf_csadd u_sum_im (
+          .xf_cs_a    (a_im),
+          .xf_cs_b    (rot_in ? ~x_re : x_im),
+          .xf_cs_carry(rot_in),
+          .xf_cs_sum  (sum_im)
+      );
+
+      bz_xf_csadd u_diff_im (
+          .xf_cs_a    (a_im),
+          .xf_cs_b    (rot_in ? x_re : ~x_im),
+          .xf_cs_carry(!rot_in),
+          .xf_cs_sum  (diff_im)
+      );
+
+      bz_xf_csadd u_diff_im_neg (
+          .xf_cs_a    (x_im),
+          .xf_cs_b    (~a_im),
+          .xf_cs_carry(1'b1),
+          .xf_cs_sum  (diff_im_neg)
+      );
+
       assign xf_sdf_sum_s1[XF_CPLX_W*lane+:XF_CPLX_W] = {sum_im, sum_re};
-      assign xf_sdf_diff_s1[XF_CPLX_W*lane+:XF_CPLX_W] = rot_diff ? {diff_re, -diff_im} : {diff_im, diff_re};
+      assign xf_sdf_diff_s1[XF_CPLX_W*lane+:XF_CPLX_W] = rot_diff ? {diff_re, diff_im_neg} : {diff_im, diff_re};
     end
   endgenerate
 

@@ -117,8 +117,8 @@ module bz_xform (
     input [1:0] from_code;
     input [1:0] to_code;
     case ({from_code, to_code})
-      {BZ_N128, BZ_N64}:  idft_gap = 11'd394;
-      {BZ_N256, BZ_N64}:  idft_gap = 11'd908;
+      {BZ_N128, BZ_N64}:  idft_gap = 11'd395;
+      {BZ_N256, BZ_N64}:  idft_gap = 11'd909;
       {BZ_N256, BZ_N128}: idft_gap = 11'd774;
       default:            idft_gap = 11'd0;
     endcase
@@ -128,8 +128,8 @@ module bz_xform (
     input [1:0] from_code;
     input [1:0] to_code;
     case ({from_code, to_code})
-      {BZ_N128, BZ_N64}:  dft_gap = 11'd527;
-      {BZ_N256, BZ_N64}:  dft_gap = 11'd1554;
+      {BZ_N128, BZ_N64}:  dft_gap = 11'd529;
+      {BZ_N256, BZ_N64}:  dft_gap = 11'd1556;
       {BZ_N256, BZ_N128}: dft_gap = 11'd1031;
       default:            dft_gap = 11'd0;
     endcase
