@@ -42,6 +42,24 @@ PROOFS = {
                     "(G(chan_cnt_q_$mux_Y_B) == 14'd0 && M(chan_cnt_q_$mux_Y_B) == 14'h3fff && "
                     "G(chan_state_d_$sdff_D_Q) != 3'd2)",
     },
+    "M24": {
+        "top": "bz_xform",
+        "lists": ["rtl/common/files.f", "rtl/xform/files.f"],
+        "free": [f"u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_pt_{step}_$mux_Y_B"
+                 for way in ("idft", "dft") for stage in (1, 3, 5) for step in ("t4", "t5")] +
+                ["u_dft.g_stage[7].g_to_post.u_post.xf_post_pt_t1_$mux_Y_B"],
+        # A pass tag without a valid word is never taken up. The tag moves on
+        # from t4 to t5 every cycle, and the last DFT post stage copies its
+        # input tag every cycle, so these tags are related too.
+        "relation": " && ".join(
+            f"(G(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_pt_{step}_$mux_Y_B) == "
+            f"M(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_pt_{step}_$mux_Y_B) || "
+            f"!G(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_valid_{step}_$mux_Y_B))"
+            for way in ("idft", "dft") for stage in (1, 3, 5) for step in ("t4", "t5")) +
+            " && (G(u_dft.g_stage[7].g_to_post.u_post.xf_post_pt_t1_$mux_Y_B) == "
+            "M(u_dft.g_stage[7].g_to_post.u_post.xf_post_pt_t1_$mux_Y_B) || "
+            "!G(u_dft.g_stage[7].g_to_post.u_post.xf_post_valid_t1_$mux_Y_B))",
+    },
     "M27": {
         "top": "bz_demap_dim",
         "lists": ["rtl/common/files.f", "rtl/demap/files.f"],
@@ -88,7 +106,8 @@ def prepare(side, tree, proof, out):
     for path in dict.fromkeys(files):
         lib = "-lib " if path in RAMS else ""
         reads.append(f"read_verilog -sv {lib}{flags} {path}")
-    keep = " ".join(f"w:{escape(name).strip()}" for name in proof["free"])
+    # Brackets of generate names would read as character classes
+    keep = " ".join("w:" + re.sub(r"[\[\]]", "?", escape(name).strip()) for name in proof["free"])
     script = "\n".join(reads + [
         f"hierarchy -top {proof['top']}",
         "proc",
@@ -129,8 +148,8 @@ def relation(text, free, state):
         if state == "q" and wire not in free:
             return escape(wire + ".q")
         return escape(f"{side}_{wire}.{state}")
-    text = re.sub(r"G\(([\w$]+)\)", lambda match: name("g", match.group(1)), text)
-    return re.sub(r"M\(([\w$]+)\)", lambda match: name("m", match.group(1)), text)
+    text = re.sub(r"G\(([\w$.\[\]]+)\)", lambda match: name("g", match.group(1)), text)
+    return re.sub(r"M\(([\w$.\[\]]+)\)", lambda match: name("m", match.group(1)), text)
 
 
 def miter(proof, gold, gate):
