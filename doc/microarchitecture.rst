@@ -232,8 +232,8 @@ sample. A change of N therefore follows the last frame of the old N down the
 pipe, one stage at a time, and no stage ever holds two frames of different N.
 The first DFT stage takes the code of a frame's first sample as the sample
 enters the DFT input register. At the IDFT input the new code is set as soon
-as the previous frame is in, and the first sample of the new frame waits 16
-cycles so that the code has reached the stages that the new N bypasses.
+as the previous frame is in, and the first sample of the new frame enters 16
+cycles later, once the code has reached the stages that the new N bypasses.
 
 A frame of a larger N never catches up with the frame ahead of it, but a
 frame of a smaller N does, because its stages are shorter. It may enter the
@@ -250,7 +250,7 @@ Change of N    IDFT         DFT, seen at the IDFT input
 256 to 64      909          1,556
 256 to 128     774          1,031
 128 to 64      395          529
-to a larger N  16           none
+to a larger N  17           none
 ============== ============ ==========================
 
 For example, a final pass at N = 256 followed by pass 1 at N = 64 enters 909
