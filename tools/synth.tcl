@@ -45,6 +45,7 @@ set lefs [env_or SYN_LEFS ""]
 set dont_use [env_or SYN_DONT_USE ""]
 set threads [env_or SYN_THREADS 2]
 set out [env_or SYN_OUT build/synth]
+set margin [env_or SYN_MARGIN 0.10]
 
 file mkdir $out
 set_thread_count $threads
@@ -74,6 +75,12 @@ link_design $top
 
 read_sdc $sdc
 
+# gatesyn keeps no margin and trades every spare picosecond for area, while
+# the reports below time wires by fan-out and leave buffers out, so that long
+# adder chains come out some 5% late there. It takes paths between
+# registers as a tenth longer; the reports still time the constraints as given.
+set_layout_estimate -figures [list derate $margin]
+
 set start [clock seconds]
 synthesize
 set elapsed [expr {[clock seconds] - $start}]
@@ -84,6 +91,7 @@ write_netlist $out/$top.v
 set summary [open $out/summary.rpt w]
 puts $summary "top $top"
 puts $summary "synthesize_seconds $elapsed"
+puts $summary "margin $margin"
 close $summary
 
 report_results > $out/results.rpt
