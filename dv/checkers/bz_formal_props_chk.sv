@@ -171,23 +171,32 @@ module bz_formal_seq_chk (
     input logic dm_pass_done,
     input logic dm_pass_final,
     input logic [1:0] dm_pass_hdl,
+    input logic dm_sb_rd_en,
+    input logic dm_sb_rd_bank,
+    input logic dm_sb_wr_en,
+    input logic dm_sb_wr_bank,
     input logic xf_idft_pop,
     input logic [3:0] seq_ctx_valid_q,
     input logic [70:0] seq_ctx_q[4],
     input logic [1:0] seq_ctx_zb_q[4],
-    input logic [1:0] seq_ctx_sb_q[4],
-    input logic [3:0] seq_ctx_slot_q,
+    input logic [3:0] seq_ctx_sb_q[4],
+    input logic [2:0] seq_ctx_slot_q[4],
     input logic [3:0] seq_zb_free_q,
-    input logic [1:0] seq_slot_free_q,
-    input logic [2:0] seq_sb_free_q,
+    input logic [7:0] seq_slot_busy,
+    input logic [3:0] seq_slot_ncode,
+    input logic [11:0] seq_sb_busy,
+    input logic [5:0] seq_sb_ncode,
+    input logic [3:0] seq_sb_rd_id,
+    input logic [3:0] seq_sb_wr_id,
     input logic [1:0] seq_alloc_ptr_q,
     input logic [1:0] seq_old_ptr_q,
     input logic seq_sel_go,
     input logic seq_sel_pass1,
     input logic seq_sel_final,
     input logic [1:0] seq_sel_hdl,
-    input logic seq_slot_pick,
-    input logic [1:0] seq_sb_pick,
+    input logic [1:0] seq_sel_ncode,
+    input logic [2:0] seq_slot_pick,
+    input logic [3:0] seq_sb_pick,
     input logic seq_rel,
     input logic [1:0] seq_rel_hdl,
     input logic [6:0] seq_rd_pt_s1,
@@ -201,6 +210,10 @@ module bz_formal_seq_chk (
   wire blk_erase = mf_blk_ctx[BZ_C_ERASE_BIT];
   wire [1:0] blk_ncode = mf_blk_ctx[BZ_C_DESC_LSB+BZ_D_NCODE_LSB+:2];
   wire [BZ_D_PASS_W-1:0] blk_passes = mf_blk_ctx[BZ_C_DESC_LSB+BZ_D_PASS_LSB+:BZ_D_PASS_W];
+
+  function automatic int nparts(logic [1:0] ncode);
+    return ncode == BZ_N64 ? 4 : ncode == BZ_N128 ? 2 : 1;
+  endfunction
 
   // Ownership as the neighbours see it
   logic [3:0] mf_own;
@@ -252,12 +265,22 @@ module bz_formal_seq_chk (
 
   logic [2:0] nvalid;
   logic [2:0] age_of[4];
+  logic [1:0] ctx_ncode[4];
+  logic switch_wait;
 
   always_comb begin
     nvalid = '0;
+    switch_wait = 1'b0;
     for (int h = 0; h < 4; h++) begin
       nvalid = nvalid + 3'(seq_ctx_valid_q[h]);
       age_of[h] = {1'b0, 2'(h - seq_old_ptr_q)};
+      ctx_ncode[h] = seq_ctx_q[h][BZ_C_DESC_LSB+BZ_D_NCODE_LSB+:2];
+    end
+    for (int h = 0; h < 4; h++) begin
+      if (seq_ctx_valid_q[h] && age_of[h] < age_of[seq_sel_hdl] &&
+          3'(blk_no[h] - (alloc_count - nvalid)) >= 3'(final_count - (alloc_count - nvalid)) &&
+          ctx_ncode[h] > ctx_ncode[seq_sel_hdl])
+        switch_wait = 1'b1;
     end
   end
 
@@ -278,12 +301,20 @@ module bz_formal_seq_chk (
   a_s_env_final :
   assert property (fin_done |-> reads_done[dm_pass_hdl] && blk_no[dm_pass_hdl] == alloc_count - nvalid);
   a_s_env_pop : assert property (xf_idft_pop |-> outstanding != 0);
+  a_s_env_bank : assert property (dm_sb_rd_en && dm_sb_wr_en |-> dm_sb_rd_bank != dm_sb_wr_bank);
 
   // Pools
   a_s_take_free : assert property (mf_zb_take |-> seq_zb_free_q[seq_zb_idx]);
   a_s_pick_free :
   assert property (seq_sel_go && seq_sel_pass1 |->
-                   seq_slot_free_q[seq_slot_pick] && seq_sb_pick < 2'd3 && seq_sb_free_q[seq_sb_pick]);
+                   !seq_slot_busy[4*seq_slot_pick[2]+seq_slot_pick[1:0]] &&
+                   int'(seq_slot_pick[1:0]) < nparts(seq_sel_ncode) &&
+                   (seq_slot_busy[4*seq_slot_pick[2]+:4] == '0 ||
+                    seq_slot_ncode[2*seq_slot_pick[2]+:2] == seq_sel_ncode) &&
+                   seq_sb_pick[3:2] < 2'd3 && !seq_sb_busy[4*seq_sb_pick[3:2]+seq_sb_pick[1:0]] &&
+                   int'(seq_sb_pick[1:0]) < nparts(seq_sel_ncode) &&
+                   (seq_sb_busy[4*seq_sb_pick[3:2]+:4] == '0 ||
+                    seq_sb_ncode[2*seq_sb_pick[3:2]+:2] == seq_sel_ncode));
 
   genvar h, k;
   generate
@@ -293,23 +324,39 @@ module bz_formal_seq_chk (
       assert property (zb_own[h] |-> seq_ctx_valid_q[h] && !seq_zb_free_q[seq_ctx_zb_q[h]] &&
                        !mf_own[seq_ctx_zb_q[h]]);
       a_s_slot_busy :
-      assert property (slot_own[h] |-> seq_ctx_valid_q[h] && !seq_slot_free_q[seq_ctx_slot_q[h]]);
+      assert property (slot_own[h] |-> seq_ctx_valid_q[h] &&
+                       seq_slot_busy[4*seq_ctx_slot_q[h][2]+seq_ctx_slot_q[h][1:0]] &&
+                       seq_slot_ncode[2*seq_ctx_slot_q[h][2]+:2] == ctx_ncode[h] &&
+                       int'(seq_ctx_slot_q[h][1:0]) < nparts(ctx_ncode[h]));
       a_s_sb_busy :
-      assert property (sb_own[h] |-> seq_ctx_valid_q[h] && seq_ctx_sb_q[h] < 2'd3 &&
-                       !seq_sb_free_q[seq_ctx_sb_q[h]]);
+      assert property (sb_own[h] |-> seq_ctx_valid_q[h] && seq_ctx_sb_q[h][3:2] < 2'd3 &&
+                       seq_sb_busy[4*seq_ctx_sb_q[h][3:2]+seq_ctx_sb_q[h][1:0]] &&
+                       seq_sb_ncode[2*seq_ctx_sb_q[h][3:2]+:2] == ctx_ncode[h] &&
+                       int'(seq_ctx_sb_q[h][1:0]) < nparts(ctx_ncode[h]));
       a_s_ctx_ring : assert property (seq_ctx_valid_q[h] == (age_of[h] < nvalid));
       for (k = h + 1; k < 4; k++) begin : g_pair
         a_s_zb_pair : assert property (zb_own[h] && zb_own[k] |-> seq_ctx_zb_q[h] != seq_ctx_zb_q[k]);
         a_s_slot_pair :
-        assert property (slot_own[h] && slot_own[k] |-> seq_ctx_slot_q[h] != seq_ctx_slot_q[k]);
-        a_s_sb_pair : assert property (sb_own[h] && sb_own[k] |-> seq_ctx_sb_q[h] != seq_ctx_sb_q[k]);
+        assert property (slot_own[h] && slot_own[k] && seq_ctx_slot_q[h][2] == seq_ctx_slot_q[k][2] |->
+                         seq_ctx_slot_q[h][1:0] != seq_ctx_slot_q[k][1:0] &&
+                         ctx_ncode[h] == ctx_ncode[k]);
+        a_s_sb_pair :
+        assert property (sb_own[h] && sb_own[k] && seq_ctx_sb_q[h][3:2] == seq_ctx_sb_q[k][3:2] |->
+                         seq_ctx_sb_q[h][1:0] != seq_ctx_sb_q[k][1:0] &&
+                         ctx_ncode[h] == ctx_ncode[k]);
       end
     end
   endgenerate
 
-  // Block order and credit
+  // One access per one-port sbar bank
+  a_s_sb_port :
+  assert property (dm_sb_rd_en && dm_sb_wr_en |->
+                   {seq_sb_rd_id[3:2], dm_sb_rd_bank} != {seq_sb_wr_id[3:2], dm_sb_wr_bank});
+
+  // Block order, N switches and credit
   a_s_ctx_count : assert property (nvalid[1:0] == 2'(seq_alloc_ptr_q - seq_old_ptr_q));
   a_s_final_order : assert property (seq_sel_go && seq_sel_final |-> blk_no[seq_sel_hdl] == final_count);
+  a_s_switch : assert property (seq_sel_go |-> !switch_wait);
   a_s_credit :
   assert property (int'(seq_credit_q) <= BZ_IDFT_FIFO_DEPTH && int'(seq_credit_q) == outstanding);
 

@@ -2,6 +2,8 @@
 // takes the next of four contexts. Whenever the solver is free we start the
 // oldest pass that may run and feed it one subcarrier every four cycles in
 // bit-reversed order, behind the DFT's write count and within the IDFT credit.
+// Pass 1 takes an iteration slot and an sbar buffer, which are parts of split
+// physical buffers at N < 256, so up to three blocks iterate at small N.
 module bz_seq (
     clk,
     rst_n,
@@ -156,8 +158,10 @@ module bz_seq (
   reg [BZ_BCTX_W-1:0] seq_ctx_q[0:BZ_NCTX-1];
   reg [BZ_NCTX-1:0] seq_ctx_valid_q;
   reg [1:0] seq_ctx_zb_q[0:BZ_NCTX-1];
-  reg [BZ_NCTX-1:0] seq_ctx_slot_q;
-  reg [1:0] seq_ctx_sb_q[0:BZ_NCTX-1];
+  reg [SEQ_XB_ID_W-1:0] seq_ctx_slot_q[0:BZ_NCTX-1];
+  reg [SEQ_SB_ID_W-1:0] seq_ctx_sb_q[0:BZ_NCTX-1];
+  reg [BZ_NCTX-1:0] seq_ctx_fin_q;
+  reg [BZ_NCTX-1:0] seq_ctx_wait;
   reg [PASS_W-1:0] seq_ctx_pass_q[0:BZ_NCTX-1];
   reg [PASS_W-1:0] seq_ctx_dm_q[0:BZ_NCTX-1];
   reg [PASS_W-1:0] seq_ctx_sc_q[0:BZ_NCTX-1];
@@ -169,17 +173,35 @@ module bz_seq (
 
   // Buffer pools
   reg [BZ_NZBUF-1:0] seq_zb_free_q;
-  reg [BZ_NXBUF-1:0] seq_slot_free_q;
-  reg [BZ_NSBUF-1:0] seq_sb_free_q;
   reg [BZ_NZBUF-1:0] seq_zb_free_d;
-  reg [BZ_NXBUF-1:0] seq_slot_free_d;
-  reg [BZ_NSBUF-1:0] seq_sb_free_d;
-  reg seq_slot_pick;
-  reg [1:0] seq_sb_pick;
+  wire [2:0] seq_slot_avail;
+  wire [3*SEQ_XB_ID_W-1:0] seq_slot_picks;
+  wire [2:0] seq_sb_avail;
+  wire [3*SEQ_SB_ID_W-1:0] seq_sb_picks;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pool state, read by the checkers only
+  wire [BZ_NXBUF*SEQ_NPART-1:0] seq_slot_busy;
+  wire [BZ_NXBUF*2-1:0] seq_slot_ncode;
+  wire [BZ_NSBUF*SEQ_NPART-1:0] seq_sb_busy;
+  wire [BZ_NSBUF*2-1:0] seq_sb_ncode;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] seq_sel_ncode;
+  wire [SEQ_XB_ID_W-1:0] seq_slot_pick;
+  wire [SEQ_SB_ID_W-1:0] seq_sb_pick;
+  wire seq_take;
 
-  // DFT writes into each iteration slot since its last reading pass
-  reg [WCNT_W-1:0] seq_wcnt_q[0:BZ_NXBUF-1];
-  wire seq_xb_wr_slot;
+  // DFT writes for each block since its last reading pass
+  reg [WCNT_W-1:0] seq_wcnt_q[0:BZ_NCTX-1];
+
+  // Physical buffer and address of each buffer port
+  wire [SEQ_XB_ID_W-1:0] seq_xb_wr_id;
+  wire [SEQ_XB_BUF_W-1:0] seq_xb_wr_buf;
+  wire [ADDR_W-1:0] seq_xb_wr_addr;
+  wire [ADDR_W-1:0] seq_xb_rd_addr;
+  wire [SEQ_SB_ID_W-1:0] seq_sb_rd_id;
+  wire [SEQ_SB_ID_W-1:0] seq_sb_wr_id;
+  wire [ADDR_W-1:0] seq_sb_rd_addr;
+  wire [ADDR_W-1:0] seq_sb_wr_addr;
 
   // Pass selection
   reg [BZ_NCTX-1:0] seq_cand;
@@ -200,7 +222,7 @@ module bz_seq (
   reg seq_iss_final_q;
   reg seq_iss_erase_q;
   reg [1:0] seq_iss_zb_q;
-  reg seq_iss_slot_q;
+  reg [SEQ_XB_ID_W-1:0] seq_iss_slot_q;
   reg [1:0] seq_iss_gbuf_q;
   reg [1:0] seq_gap_q;
   reg [SEQ_CREDIT_W-1:0] seq_credit_q;
@@ -212,7 +234,7 @@ module bz_seq (
   reg seq_rd_valid_s1;
   reg [ADDR_W-1:0] seq_rd_k_s1;
   reg [1:0] seq_rd_zb_s1;
-  reg seq_rd_slot_s1;
+  reg [SEQ_XB_ID_W-1:0] seq_rd_slot_s1;
   reg [1:0] seq_rd_gbuf_s1;
   reg [BZ_PT_W-1:0] seq_rd_pt_s1;
   reg seq_rd_first_s1;
@@ -261,6 +283,20 @@ module bz_seq (
     end
   endfunction
 
+  // Address in a physical buffer: the part goes above the block's own bits
+  function [ADDR_W-1:0] part_addr;
+    input [ADDR_W-1:0] k;
+    input [SEQ_PART_W-1:0] part;
+    input [1:0] ncode;
+    begin
+      case (ncode)
+        BZ_N64:  part_addr = {part, k[ADDR_W-3:0]};
+        BZ_N128: part_addr = {part[0], k[ADDR_W-2:0]};
+        default: part_addr = k;
+      endcase
+    end
+  endfunction
+
   // Context fields
   always @(*) begin
     for (h = 0; h < BZ_NCTX; h = h + 1) begin
@@ -300,17 +336,36 @@ module bz_seq (
     end
   end
 
+  // After a switch to a smaller N, the blocks of the new N wait until every
+  // older block of a larger N has issued its final pass. Alternating N on every
+  // pass would pay a transform drain each time.
+  always @(*) begin
+    for (h = 0; h < BZ_NCTX; h = h + 1) begin
+      seq_ctx_wait[h] = 1'b0;
+      for (i = 0; i < BZ_NCTX; i = i + 1) begin
+        if (seq_ctx_valid_q[i] && !seq_ctx_fin_q[i] &&
+            seq_ctx_ncode[i*2+:2] > seq_ctx_ncode[h*2+:2] &&
+            (i[BZ_HDL_W-1:0] - seq_old_ptr_q) < (h[BZ_HDL_W-1:0] - seq_old_ptr_q)) begin
+          seq_ctx_wait[h] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Oldest pass that may run
   always @(*) begin
     seq_cand = {BZ_NCTX{1'b0}};
     for (h = 0; h < BZ_NCTX; h = h + 1) begin
       if (seq_ctx_valid_q[h] && seq_ctx_lu_ok_q[h] && seq_ctx_pass_q[h] < seq_ctx_npass[h]) begin
         if (seq_ctx_pass_q[h] == {PASS_W{1'b0}}) begin
-          seq_cand[h] = (|seq_slot_free_q) && (|seq_sb_free_q);
+          seq_cand[h] = seq_slot_avail[seq_ctx_ncode[h*2+:2]] && seq_sb_avail[seq_ctx_ncode[h*2+:2]];
         end else begin
-          seq_cand[h] = (seq_wcnt_q[seq_ctx_slot_q[h]] != {WCNT_W{1'b0}});
+          seq_cand[h] = (seq_wcnt_q[h] != {WCNT_W{1'b0}});
         end
         if (seq_ctx_pass_q[h] + 3'd1 == seq_ctx_npass[h] && seq_fin_ptr_q != h[BZ_HDL_W-1:0]) begin
+          seq_cand[h] = 1'b0;
+        end
+        if (seq_ctx_wait[h]) begin
           seq_cand[h] = 1'b0;
         end
       end
@@ -330,19 +385,14 @@ module bz_seq (
   assign seq_sel_pass1 = (seq_ctx_pass_q[seq_sel_hdl] == {PASS_W{1'b0}});
   assign seq_sel_final = (seq_sel_next == seq_ctx_npass[seq_sel_hdl]);
 
-  always @(*) begin
-    seq_slot_pick = !seq_slot_free_q[0];
-    seq_sb_pick   = 2'd0;
-    for (i = BZ_NSBUF - 1; i >= 0; i = i - 1) begin
-      if (seq_sb_free_q[i]) begin
-        seq_sb_pick = i[1:0];
-      end
-    end
-  end
+  assign seq_sel_ncode = seq_ctx_ncode[seq_sel_hdl*2+:2];
+  assign seq_slot_pick = seq_slot_picks[seq_sel_ncode*SEQ_XB_ID_W+:SEQ_XB_ID_W];
+  assign seq_sb_pick = seq_sb_picks[seq_sel_ncode*SEQ_SB_ID_W+:SEQ_SB_ID_W];
+  assign seq_take = seq_sel_go && seq_sel_pass1;
 
   // One subcarrier every four cycles, behind the DFT and within the IDFT credit
   assign seq_iss_go = seq_iss_active_q && (seq_gap_q == 2'd0) && (seq_credit_q != CREDIT_MAX) &&
-      (seq_iss_pass1_q || ({1'b0, seq_iss_j_q} < seq_wcnt_q[seq_iss_slot_q]));
+      (seq_iss_pass1_q || ({1'b0, seq_iss_j_q} < seq_wcnt_q[seq_iss_hdl_q]));
   assign seq_iss_end = seq_iss_go && (seq_iss_j_q == seq_iss_jlast_q);
 
   always @(*) begin
@@ -358,51 +408,85 @@ module bz_seq (
   // them to sol_t would cost the solver latency in every block period at full load.
   assign seq_rel_hdl = seq_rd_pt_s1[BZ_PT_HDL_LSB+:BZ_HDL_W];
   assign seq_rel = seq_rd_valid_s1 && seq_rd_last_s1 && seq_rd_pt_s1[BZ_PT_FINAL_BIT];
-  assign seq_xb_wr_slot = seq_ctx_slot_q[xf_xb_hdl];
 
   always @(*) begin
-    seq_zb_free_d   = seq_zb_free_q;
-    seq_slot_free_d = seq_slot_free_q;
-    seq_sb_free_d   = seq_sb_free_q;
+    seq_zb_free_d = seq_zb_free_q;
     if (mf_zb_take) begin
       seq_zb_free_d[seq_zb_idx] = 1'b0;
     end
-    if (seq_rel) begin
-      seq_slot_free_d[seq_ctx_slot_q[seq_rel_hdl]] = 1'b1;
-      if (!seq_rd_pt_s1[BZ_PT_ERASE_BIT]) begin
-        seq_zb_free_d[seq_ctx_zb_q[seq_rel_hdl]] = 1'b1;
-      end
-    end
-    if (seq_fin_done) begin
-      seq_sb_free_d[seq_ctx_sb_q[dm_pass_hdl]] = 1'b1;
-    end
-    if (seq_sel_go && seq_sel_pass1) begin
-      seq_slot_free_d[seq_slot_pick] = 1'b0;
-      seq_sb_free_d[seq_sb_pick] = 1'b0;
+    if (seq_rel && !seq_rd_pt_s1[BZ_PT_ERASE_BIT]) begin
+      seq_zb_free_d[seq_ctx_zb_q[seq_rel_hdl]] = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_zb_free_q   <= {BZ_NZBUF{1'b1}};
-      seq_slot_free_q <= {BZ_NXBUF{1'b1}};
-      seq_sb_free_q   <= {BZ_NSBUF{1'b1}};
+      seq_zb_free_q <= {BZ_NZBUF{1'b1}};
     end else begin
-      seq_zb_free_q   <= seq_zb_free_d;
-      seq_slot_free_q <= seq_slot_free_d;
-      seq_sb_free_q   <= seq_sb_free_d;
+      seq_zb_free_q <= seq_zb_free_d;
     end
   end
+
+  bz_seq_pool #(
+      .NBUF (BZ_NXBUF),
+      .BUF_W(SEQ_XB_BUF_W)
+  ) u_slot_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pool_take      (seq_take),
+      .pool_take_ncode(seq_sel_ncode),
+      .pool_free      (seq_rel),
+      .pool_free_id   (seq_ctx_slot_q[seq_rel_hdl]),
+      .pool_avail     (seq_slot_avail),
+      .pool_pick      (seq_slot_picks),
+      .pool_busy      (seq_slot_busy),
+      .pool_ncode     (seq_slot_ncode)
+  );
+
+  bz_seq_pool #(
+      .NBUF (BZ_NSBUF),
+      .BUF_W(SEQ_SB_BUF_W)
+  ) u_sb_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pool_take      (seq_take),
+      .pool_take_ncode(seq_sel_ncode),
+      .pool_free      (seq_fin_done),
+      .pool_free_id   (seq_ctx_sb_q[dm_pass_hdl]),
+      .pool_avail     (seq_sb_avail),
+      .pool_pick      (seq_sb_picks),
+      .pool_busy      (seq_sb_busy),
+      .pool_ncode     (seq_sb_ncode)
+  );
+
+  // Buffer ports in physical terms
+  assign seq_xb_wr_id = seq_ctx_slot_q[xf_xb_hdl];
+  assign seq_xb_wr_buf = seq_xb_wr_id[SEQ_XB_ID_W-1:SEQ_PART_W];
+  assign seq_xb_wr_addr = part_addr(
+      xf_xb_addr, seq_xb_wr_id[SEQ_PART_W-1:0], seq_ctx_ncode[xf_xb_hdl*2+:2]
+  );
+  assign seq_xb_rd_addr = part_addr(
+      seq_rd_k_s1, seq_rd_slot_s1[SEQ_PART_W-1:0], seq_rd_pt_s1[BZ_PT_NCODE_LSB+:2]
+  );
+  assign seq_sb_rd_id = seq_ctx_sb_q[dm_sb_rd_hdl];
+  assign seq_sb_wr_id = seq_ctx_sb_q[dm_sb_wr_hdl];
+  assign seq_sb_rd_addr = part_addr(
+      dm_sb_rd_addr, seq_sb_rd_id[SEQ_PART_W-1:0], seq_ctx_ncode[dm_sb_rd_hdl*2+:2]
+  );
+  assign seq_sb_wr_addr = part_addr(
+      dm_sb_wr_addr, seq_sb_wr_id[SEQ_PART_W-1:0], seq_ctx_ncode[dm_sb_wr_hdl*2+:2]
+  );
 
   // Context state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_ctx_valid_q <= {BZ_NCTX{1'b0}};
       seq_ctx_lu_ok_q <= {BZ_NCTX{1'b0}};
-      seq_ctx_slot_q  <= {BZ_NCTX{1'b0}};
+      seq_ctx_fin_q   <= {BZ_NCTX{1'b0}};
       for (h = 0; h < BZ_NCTX; h = h + 1) begin
         seq_ctx_zb_q[h]   <= 2'd0;
-        seq_ctx_sb_q[h]   <= 2'd0;
+        seq_ctx_slot_q[h] <= {SEQ_XB_ID_W{1'b0}};
+        seq_ctx_sb_q[h]   <= {SEQ_SB_ID_W{1'b0}};
         seq_ctx_pass_q[h] <= {PASS_W{1'b0}};
         seq_ctx_dm_q[h]   <= {PASS_W{1'b0}};
         seq_ctx_sc_q[h]   <= {PASS_W{1'b0}};
@@ -414,6 +498,7 @@ module bz_seq (
       if (mf_blk_valid) begin
         seq_ctx_valid_q[seq_alloc_ptr_q] <= 1'b1;
         seq_ctx_lu_ok_q[seq_alloc_ptr_q] <= 1'b1;
+        seq_ctx_fin_q[seq_alloc_ptr_q]   <= 1'b0;
         seq_ctx_zb_q[seq_alloc_ptr_q]    <= mf_blk_zbuf;
         seq_ctx_pass_q[seq_alloc_ptr_q]  <= {PASS_W{1'b0}};
         seq_ctx_dm_q[seq_alloc_ptr_q]    <= 3'd1;
@@ -428,6 +513,7 @@ module bz_seq (
           seq_ctx_sb_q[seq_sel_hdl]   <= seq_sb_pick;
         end
         if (seq_sel_final) begin
+          seq_ctx_fin_q[seq_sel_hdl] <= 1'b1;
           seq_fin_ptr_q <= seq_fin_ptr_q + 1'b1;
         end
       end
@@ -469,11 +555,11 @@ module bz_seq (
       seq_iss_final_q  <= 1'b0;
       seq_iss_erase_q  <= 1'b0;
       seq_iss_zb_q     <= 2'd0;
-      seq_iss_slot_q   <= 1'b0;
+      seq_iss_slot_q   <= {SEQ_XB_ID_W{1'b0}};
       seq_iss_gbuf_q   <= 2'd0;
       seq_gap_q        <= 2'd0;
       seq_credit_q     <= {SEQ_CREDIT_W{1'b0}};
-      for (i = 0; i < BZ_NXBUF; i = i + 1) begin
+      for (i = 0; i < BZ_NCTX; i = i + 1) begin
         seq_wcnt_q[i] <= {WCNT_W{1'b0}};
       end
     end else begin
@@ -508,11 +594,11 @@ module bz_seq (
         seq_credit_q <= seq_credit_q - 1'b1;
       end
 
-      // A slot's count restarts when its reading pass has issued its last subcarrier
-      for (i = 0; i < BZ_NXBUF; i = i + 1) begin
-        if (seq_iss_end && seq_iss_slot_q == i[0]) begin
-          seq_wcnt_q[i] <= (xf_xb_wr_en && seq_xb_wr_slot == i[0]) ? 9'd1 : 9'd0;
-        end else if (xf_xb_wr_en && seq_xb_wr_slot == i[0]) begin
+      // A block's count restarts when its reading pass has issued its last subcarrier
+      for (i = 0; i < BZ_NCTX; i = i + 1) begin
+        if (seq_iss_end && seq_iss_hdl_q == i[BZ_HDL_W-1:0]) begin
+          seq_wcnt_q[i] <= (xf_xb_wr_en && xf_xb_hdl == i[BZ_HDL_W-1:0]) ? 9'd1 : 9'd0;
+        end else if (xf_xb_wr_en && xf_xb_hdl == i[BZ_HDL_W-1:0]) begin
           seq_wcnt_q[i] <= seq_wcnt_q[i] + 1'b1;
         end
       end
@@ -538,7 +624,7 @@ module bz_seq (
     if (!rst_n) begin
       seq_rd_k_s1     <= {ADDR_W{1'b0}};
       seq_rd_zb_s1    <= 2'd0;
-      seq_rd_slot_s1  <= 1'b0;
+      seq_rd_slot_s1  <= {SEQ_XB_ID_W{1'b0}};
       seq_rd_gbuf_s1  <= 2'd0;
       seq_rd_pt_s1    <= {BZ_PT_W{1'b0}};
       seq_rd_first_s1 <= 1'b0;
@@ -671,22 +757,22 @@ module bz_seq (
       .bf_z_rd_addr  (seq_rd_k_s1),
       .bf_z_rd_data  (seq_z_rd_data),
       .xf_xb_wr_en   (xf_xb_wr_en),
-      .bf_xb_wr_slot (seq_xb_wr_slot),
-      .xf_xb_addr    (xf_xb_addr),
+      .bf_xb_wr_buf  (seq_xb_wr_buf),
+      .bf_xb_wr_addr (seq_xb_wr_addr),
       .xf_xb_wr_data (xf_xb_wr_data),
       .bf_xb_rd_en   (seq_rd_valid_s1 && !seq_rd_pt_s1[BZ_PT_PASS1_BIT]),
-      .bf_xb_rd_slot (seq_rd_slot_s1),
-      .bf_xb_rd_addr (seq_rd_k_s1),
+      .bf_xb_rd_buf  (seq_rd_slot_s1[SEQ_XB_ID_W-1:SEQ_PART_W]),
+      .bf_xb_rd_addr (seq_xb_rd_addr),
       .bf_xb_rd_data (seq_xb_rd_data),
       .dm_sb_rd_en   (dm_sb_rd_en),
-      .bf_sb_rd_buf  (seq_ctx_sb_q[dm_sb_rd_hdl]),
+      .bf_sb_rd_buf  (seq_sb_rd_id[SEQ_SB_ID_W-1:SEQ_PART_W]),
       .dm_sb_rd_bank (dm_sb_rd_bank),
-      .dm_sb_rd_addr (dm_sb_rd_addr),
+      .bf_sb_rd_addr (seq_sb_rd_addr),
       .seq_sb_rd_data(seq_sb_rd_data),
       .dm_sb_wr_en   (dm_sb_wr_en),
-      .bf_sb_wr_buf  (seq_ctx_sb_q[dm_sb_wr_hdl]),
+      .bf_sb_wr_buf  (seq_sb_wr_id[SEQ_SB_ID_W-1:SEQ_PART_W]),
       .dm_sb_wr_bank (dm_sb_wr_bank),
-      .dm_sb_wr_addr (dm_sb_wr_addr),
+      .bf_sb_wr_addr (seq_sb_wr_addr),
       .dm_sb_wr_data (dm_sb_wr_data)
   );
 

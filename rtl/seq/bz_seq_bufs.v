@@ -1,4 +1,5 @@
-// z, xbar and sbar block buffers with their port muxes
+// z, xbar and sbar block buffers with their port muxes. Addresses arrive with
+// the part of a split buffer in their upper bits.
 module bz_seq_bufs (
     clk,
     rst_n,
@@ -11,22 +12,22 @@ module bz_seq_bufs (
     bf_z_rd_addr,
     bf_z_rd_data,
     xf_xb_wr_en,
-    bf_xb_wr_slot,
-    xf_xb_addr,
+    bf_xb_wr_buf,
+    bf_xb_wr_addr,
     xf_xb_wr_data,
     bf_xb_rd_en,
-    bf_xb_rd_slot,
+    bf_xb_rd_buf,
     bf_xb_rd_addr,
     bf_xb_rd_data,
     dm_sb_rd_en,
     bf_sb_rd_buf,
     dm_sb_rd_bank,
-    dm_sb_rd_addr,
+    bf_sb_rd_addr,
     seq_sb_rd_data,
     dm_sb_wr_en,
     bf_sb_wr_buf,
     dm_sb_wr_bank,
-    dm_sb_wr_addr,
+    bf_sb_wr_addr,
     dm_sb_wr_data
 );
   `include "bz_defs.vh"
@@ -46,22 +47,22 @@ module bz_seq_bufs (
   input wire [ADDR_W-1:0] bf_z_rd_addr;
   output wire [BZ_Z_W-1:0] bf_z_rd_data;
   input wire xf_xb_wr_en;
-  input wire bf_xb_wr_slot;
-  input wire [ADDR_W-1:0] xf_xb_addr;
+  input wire bf_xb_wr_buf;
+  input wire [ADDR_W-1:0] bf_xb_wr_addr;
   input wire [BZ_Z_W-1:0] xf_xb_wr_data;
   input wire bf_xb_rd_en;
-  input wire bf_xb_rd_slot;
+  input wire bf_xb_rd_buf;
   input wire [ADDR_W-1:0] bf_xb_rd_addr;
   output wire [BZ_Z_W-1:0] bf_xb_rd_data;
   input wire dm_sb_rd_en;
   input wire [1:0] bf_sb_rd_buf;
   input wire dm_sb_rd_bank;
-  input wire [ADDR_W-1:0] dm_sb_rd_addr;
+  input wire [ADDR_W-1:0] bf_sb_rd_addr;
   output wire [SB_W-1:0] seq_sb_rd_data;
   input wire dm_sb_wr_en;
   input wire [1:0] bf_sb_wr_buf;
   input wire dm_sb_wr_bank;
-  input wire [ADDR_W-1:0] dm_sb_wr_addr;
+  input wire [ADDR_W-1:0] bf_sb_wr_addr;
   input wire [SB_W-1:0] dm_sb_wr_data;
 
   wire [BZ_Z_W-1:0] bf_z_q[0:BZ_NZBUF-1];
@@ -84,7 +85,7 @@ module bz_seq_bufs (
         bf_z_sel_q <= bf_z_rd_buf;
       end
       if (bf_xb_rd_en) begin
-        bf_xb_sel_q <= bf_xb_rd_slot;
+        bf_xb_sel_q <= bf_xb_rd_buf;
       end
       if (dm_sb_rd_en) begin
         bf_sb_sel_q <= {bf_sb_rd_buf, dm_sb_rd_bank};
@@ -128,7 +129,8 @@ module bz_seq_bufs (
       );
     end
 
-    // xbar buffers: the solver chases the DFT, so a read and a write can meet
+    // xbar buffers: the solver chases the DFT, and the DFT writes one block's part
+    // while the solver reads another's, so they take the two-port wrapper
     for (g = 0; g < BZ_NXBUF; g = g + 1) begin : g_xb
       bz_ram_dp #(
           .WIDTH (BZ_Z_W),
@@ -136,16 +138,17 @@ module bz_seq_bufs (
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk        (clk),
-          .ram_wr_en  (xf_xb_wr_en && (bf_xb_wr_slot == g)),
-          .ram_wr_addr(xf_xb_addr),
+          .ram_wr_en  (xf_xb_wr_en && (bf_xb_wr_buf == g)),
+          .ram_wr_addr(bf_xb_wr_addr),
           .ram_wr_data(xf_xb_wr_data),
-          .ram_rd_en  (bf_xb_rd_en && (bf_xb_rd_slot == g)),
+          .ram_rd_en  (bf_xb_rd_en && (bf_xb_rd_buf == g)),
           .ram_rd_addr(bf_xb_rd_addr),
           .ram_rd_data(bf_xb_q[g])
       );
     end
 
-    // sbar banks, index 2 * buffer + bank
+    // sbar banks, index 2 * buffer + bank. The demapper never reads and writes one
+    // bank in the same cycle, whatever the handles, so parts can share a bank.
     for (g = 0; g < NSBANK; g = g + 1) begin : g_sb
       wire bf_wr = dm_sb_wr_en && ({bf_sb_wr_buf, dm_sb_wr_bank} == g);
       wire bf_rd = dm_sb_rd_en && ({bf_sb_rd_buf, dm_sb_rd_bank} == g);
@@ -158,7 +161,7 @@ module bz_seq_bufs (
           .clk      (clk),
           .ram_en   (bf_wr || bf_rd),
           .ram_we   (bf_wr),
-          .ram_addr (bf_wr ? dm_sb_wr_addr : dm_sb_rd_addr),
+          .ram_addr (bf_wr ? bf_sb_wr_addr : bf_sb_rd_addr),
           .ram_wdata(dm_sb_wr_data),
           .ram_rdata(bf_sb_q[g])
       );

@@ -30,4 +30,12 @@ localparam integer SEQ_D_EXP = -33;
 localparam integer SEQ_ISSUE_GAP = 4;
 localparam integer SEQ_CREDIT_W = 7;
 
+// Buffer parts: a physical buffer splits into up to four parts at N < 256
+localparam integer SEQ_NPART = 4;
+localparam integer SEQ_PART_W = 2;
+localparam integer SEQ_XB_BUF_W = 1;
+localparam integer SEQ_SB_BUF_W = 2;
+localparam integer SEQ_XB_ID_W = SEQ_XB_BUF_W + SEQ_PART_W;
+localparam integer SEQ_SB_ID_W = SEQ_SB_BUF_W + SEQ_PART_W;
+
 // verilator lint_on UNUSEDPARAM

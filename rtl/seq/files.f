@@ -1,5 +1,6 @@
 +incdir+rtl/seq
 +incdir+rtl/common
 rtl/seq/bz_seq_scal.v
+rtl/seq/bz_seq_pool.v
 rtl/seq/bz_seq_bufs.v
 rtl/seq/bz_seq.v
