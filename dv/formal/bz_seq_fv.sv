@@ -121,20 +121,24 @@ module bz_seq_fv (
 
   // Views of the sequencer state
   logic [1:0] ctx_zb[0:BZ_NCTX-1];
-  logic [1:0] ctx_sb[0:BZ_NCTX-1];
-  logic [BZ_NCTX-1:0] ctx_slot;
+  logic [SEQ_SB_ID_W-1:0] ctx_sb[0:BZ_NCTX-1];
+  logic [SEQ_XB_ID_W-1:0] ctx_slot[0:BZ_NCTX-1];
+  logic [1:0] ctx_ncode[0:BZ_NCTX-1];
   logic [BZ_NCTX-1:0] ctx_valid;
   logic [BZ_NZBUF-1:0] zb_free;
-  logic [BZ_NXBUF-1:0] slot_free;
-  logic [BZ_NSBUF-1:0] sb_free;
+  logic [BZ_NXBUF*SEQ_NPART-1:0] slot_busy;
+  logic [BZ_NXBUF*2-1:0] slot_ncode;
+  logic [BZ_NSBUF*SEQ_NPART-1:0] sb_busy;
+  logic [BZ_NSBUF*2-1:0] sb_ncode;
   logic [BZ_HDL_W-1:0] alloc_ptr;
   logic [BZ_HDL_W-1:0] old_ptr;
   logic sel_go;
   logic sel_pass1;
   logic sel_final;
   logic [BZ_HDL_W-1:0] sel_hdl;
-  logic slot_pick;
-  logic [1:0] sb_pick;
+  logic [1:0] sel_ncode;
+  logic [SEQ_XB_ID_W-1:0] slot_pick;
+  logic [SEQ_SB_ID_W-1:0] sb_pick;
   logic rel;
   logic rel_erase;
   logic [BZ_HDL_W-1:0] rel_hdl;
@@ -146,20 +150,24 @@ module bz_seq_fv (
     for (int h = 0; h < BZ_NCTX; h++) begin
       ctx_zb[h] = dut.seq_ctx_zb_q[h];
       ctx_sb[h] = dut.seq_ctx_sb_q[h];
+      ctx_slot[h] = dut.seq_ctx_slot_q[h];
+      ctx_ncode[h] = dut.seq_ctx_q[h][BZ_C_DESC_LSB+BZ_D_NCODE_LSB+:2];
     end
   end
 
-  assign ctx_slot = dut.seq_ctx_slot_q;
   assign ctx_valid = dut.seq_ctx_valid_q;
   assign zb_free = dut.seq_zb_free_q;
-  assign slot_free = dut.seq_slot_free_q;
-  assign sb_free = dut.seq_sb_free_q;
+  assign slot_busy = dut.seq_slot_busy;
+  assign slot_ncode = dut.seq_slot_ncode;
+  assign sb_busy = dut.seq_sb_busy;
+  assign sb_ncode = dut.seq_sb_ncode;
   assign alloc_ptr = dut.seq_alloc_ptr_q;
   assign old_ptr = dut.seq_old_ptr_q;
   assign sel_go = dut.seq_sel_go;
   assign sel_pass1 = dut.seq_sel_pass1;
   assign sel_final = dut.seq_sel_final;
   assign sel_hdl = dut.seq_sel_hdl;
+  assign sel_ncode = dut.seq_sel_ncode;
   assign slot_pick = dut.seq_slot_pick;
   assign sb_pick = dut.seq_sb_pick;
   assign rel = dut.seq_rel;
@@ -237,7 +245,8 @@ module bz_seq_fv (
   // Legal neighbours. The MF claims a free z buffer, fills it and hands it over
   // with a complete block. The demapper finishes a block only after its final
   // pass has read its last subcarrier, and finishes blocks in the order their
-  // final passes were issued. The IDFT pops only issued work.
+  // final passes were issued. It never reads and writes one sbar bank in the
+  // same cycle. The IDFT pops only issued work.
   always_comb begin
     if (rst_n) begin
       assume (!mf_zb_take || seq_zb_free);
@@ -248,8 +257,13 @@ module bz_seq_fv (
       assume (!dm_pass_done || ctx_valid[dm_pass_hdl]);
       assume (!fin_done || (reads_done[dm_pass_hdl] && blk_no[dm_pass_hdl] == alloc_count - nvalid));
       assume (!xf_idft_pop || outstanding != 0);
+      assume (!(dm_sb_rd_en && dm_sb_wr_en) || dm_sb_rd_bank != dm_sb_wr_bank);
     end
   end
+
+  function automatic integer nparts(input logic [1:0] ncode);
+    nparts = (ncode == BZ_N64) ? 4 : (ncode == BZ_N128) ? 2 : 1;
+  endfunction
 
   // Derived views for the helper invariants
   logic [BZ_NCTX-1:0] ctx_erase;
@@ -257,8 +271,9 @@ module bz_seq_fv (
   logic [2:0] base_no;
   logic [2:0] nfin;
   logic [BZ_NZBUF-1:0] zb_held;
-  logic [BZ_NXBUF-1:0] slot_held;
-  logic [BZ_NSBUF-1:0] sb_held;
+  logic [BZ_NXBUF*SEQ_NPART-1:0] slot_held;
+  logic [BZ_NSBUF*SEQ_NPART-1:0] sb_held;
+  logic switch_wait;
   wire [BZ_HDL_W-1:0] iss_hdl = dut.seq_iss_hdl_q;
   wire [BZ_HDL_W-1:0] s1_hdl = dut.seq_rd_pt_s1[BZ_PT_HDL_LSB+:BZ_HDL_W];
 
@@ -273,9 +288,16 @@ module bz_seq_fv (
       nfin = nfin + (ctx_valid[h] && fin_issued[h]);
       if (zb_own[h]) zb_held[ctx_zb[h]] = 1'b1;
       if (slot_own[h]) slot_held[ctx_slot[h]] = 1'b1;
-      if (sb_own[h] && ctx_sb[h] < BZ_NSBUF) sb_held[ctx_sb[h]] = 1'b1;
+      if (sb_own[h] && ctx_sb[h][SEQ_SB_ID_W-1:SEQ_PART_W] < BZ_NSBUF) sb_held[ctx_sb[h]] = 1'b1;
     end
     base_no = alloc_count - nvalid;
+    switch_wait = 1'b0;
+    for (int h = 0; h < BZ_NCTX; h++) begin
+      if (ctx_valid[h] && !fin_issued[h] && age_of[h] < age_of[sel_hdl] &&
+          ctx_ncode[h] > ctx_ncode[sel_hdl]) begin
+        switch_wait = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -283,8 +305,17 @@ module bz_seq_fv (
       // Buffers are taken from the free pools only
       if (mf_zb_take) a_zb_take_free: assert (zb_free[seq_zb_idx]);
       if (sel_go && sel_pass1) begin
-        a_slot_pick_free: assert (slot_free[slot_pick]);
-        a_sb_pick_free: assert (sb_free[sb_pick] && sb_pick < BZ_NSBUF);
+        a_slot_pick_free: assert (!slot_busy[slot_pick] && slot_pick[1:0] < nparts(sel_ncode) &&
+            (slot_busy[slot_pick[2]*4+:4] == '0 || slot_ncode[slot_pick[2]*2+:2] == sel_ncode));
+        a_sb_pick_free: assert (sb_pick[3:2] < BZ_NSBUF && !sb_busy[sb_pick] &&
+            sb_pick[1:0] < nparts(sel_ncode) &&
+            (sb_busy[sb_pick[3:2]*4+:4] == '0 || sb_ncode[sb_pick[3:2]*2+:2] == sel_ncode));
+      end
+
+      // One access per one-port sbar bank
+      if (dm_sb_rd_en && dm_sb_wr_en) begin
+        a_sb_port: assert ({dut.seq_sb_rd_id[3:2], dm_sb_rd_bank} !=
+                           {dut.seq_sb_wr_id[3:2], dm_sb_wr_bank});
       end
 
       // An owned buffer is never free and never shared
@@ -297,18 +328,25 @@ module bz_seq_fv (
           assert (ctx_valid[h]);
         end
         if (slot_own[h]) begin
-          assert (!slot_free[ctx_slot[h]]);
+          assert (slot_busy[ctx_slot[h]] && slot_ncode[ctx_slot[h][2]*2+:2] == ctx_ncode[h]);
+          assert (ctx_slot[h][1:0] < nparts(ctx_ncode[h]));
           assert (ctx_valid[h]);
         end
         if (sb_own[h]) begin
-          assert (!sb_free[ctx_sb[h]] && ctx_sb[h] < BZ_NSBUF);
+          assert (ctx_sb[h][3:2] < BZ_NSBUF && sb_busy[ctx_sb[h]]);
+          assert (sb_ncode[ctx_sb[h][3:2]*2+:2] == ctx_ncode[h]);
+          assert (ctx_sb[h][1:0] < nparts(ctx_ncode[h]));
           assert (ctx_valid[h]);
         end
         for (int k = 0; k < BZ_NCTX; k++) begin
           if (h != k) begin
             if (zb_own[h] && zb_own[k]) assert (ctx_zb[h] != ctx_zb[k]);
-            if (slot_own[h] && slot_own[k]) assert (ctx_slot[h] != ctx_slot[k]);
-            if (sb_own[h] && sb_own[k]) assert (ctx_sb[h] != ctx_sb[k]);
+            if (slot_own[h] && slot_own[k] && ctx_slot[h][2] == ctx_slot[k][2]) begin
+              assert (ctx_slot[h][1:0] != ctx_slot[k][1:0] && ctx_ncode[h] == ctx_ncode[k]);
+            end
+            if (sb_own[h] && sb_own[k] && ctx_sb[h][3:2] == ctx_sb[k][3:2]) begin
+              assert (ctx_sb[h][1:0] != ctx_sb[k][1:0] && ctx_ncode[h] == ctx_ncode[k]);
+            end
           end
         end
       end
@@ -319,8 +357,10 @@ module bz_seq_fv (
         assert (ctx_valid[h] == ({1'b0, age_of[h]} < nvalid));
       end
 
-      // Final passes start in block order
+      // Final passes start in block order, and no pass of a smaller N starts while
+      // an older block of a larger N has its final pass to come
       if (sel_go && sel_final) a_final_order: assert (blk_no[sel_hdl] == final_count);
+      if (sel_go) a_switch_wait: assert (!switch_wait);
 
       // Helpers for induction. They tie the shadow ownership to the pass
       // counters and the issue pipeline, and are proved with the rest.
@@ -334,6 +374,8 @@ module bz_seq_fv (
           assert (fin_issued[h] == ({1'b0, age_of[h]} < nfin));
           assert (dut.seq_ctx_pass_q[h] <= dut.seq_ctx_npass[h]);
           assert (fin_issued[h] == (dut.seq_ctx_pass_q[h] == dut.seq_ctx_npass[h]));
+          assert (fin_issued[h] == dut.seq_ctx_fin_q[h]);
+          assert (ctx_ncode[h] <= BZ_N256);
           assert (!reads_done[h] || fin_issued[h]);
           assert (slot_own[h] == (dut.seq_ctx_pass_q[h] != 0 && !reads_done[h]));
           assert (sb_own[h] == (dut.seq_ctx_pass_q[h] != 0));
@@ -346,11 +388,11 @@ module bz_seq_fv (
       for (int b = 0; b < BZ_NZBUF; b++) begin
         assert (zb_free[b] == !(mf_own[b] || zb_held[b]));
       end
-      for (int b = 0; b < BZ_NXBUF; b++) begin
-        assert (slot_free[b] == !slot_held[b]);
+      for (int b = 0; b < BZ_NXBUF * SEQ_NPART; b++) begin
+        assert (slot_busy[b] == slot_held[b]);
       end
-      for (int b = 0; b < BZ_NSBUF; b++) begin
-        assert (sb_free[b] == !sb_held[b]);
+      for (int b = 0; b < BZ_NSBUF * SEQ_NPART; b++) begin
+        assert (sb_busy[b] == sb_held[b]);
       end
 
       // The pass being issued and the read in stage 1 belong to live blocks

@@ -68,22 +68,22 @@ module bz_seq_bufs (
     bf_z_rd_addr,
     bf_z_rd_data,
     xf_xb_wr_en,
-    bf_xb_wr_slot,
-    xf_xb_addr,
+    bf_xb_wr_buf,
+    bf_xb_wr_addr,
     xf_xb_wr_data,
     bf_xb_rd_en,
-    bf_xb_rd_slot,
+    bf_xb_rd_buf,
     bf_xb_rd_addr,
     bf_xb_rd_data,
     dm_sb_rd_en,
     bf_sb_rd_buf,
     dm_sb_rd_bank,
-    dm_sb_rd_addr,
+    bf_sb_rd_addr,
     seq_sb_rd_data,
     dm_sb_wr_en,
     bf_sb_wr_buf,
     dm_sb_wr_bank,
-    dm_sb_wr_addr,
+    bf_sb_wr_addr,
     dm_sb_wr_data
 );
   `include "bz_defs.vh"
@@ -103,21 +103,21 @@ module bz_seq_bufs (
   input wire [ADDR_W-1:0] bf_z_rd_addr;
   output wire [BZ_Z_W-1:0] bf_z_rd_data;
   input wire xf_xb_wr_en;
-  input wire bf_xb_wr_slot;
-  input wire [ADDR_W-1:0] xf_xb_addr;
+  input wire bf_xb_wr_buf;
+  input wire [ADDR_W-1:0] bf_xb_wr_addr;
   input wire [BZ_Z_W-1:0] xf_xb_wr_data;
   input wire bf_xb_rd_en;
-  input wire bf_xb_rd_slot;
+  input wire bf_xb_rd_buf;
   input wire [ADDR_W-1:0] bf_xb_rd_addr;
   output wire [BZ_Z_W-1:0] bf_xb_rd_data;
   input wire dm_sb_rd_en;
   input wire [1:0] bf_sb_rd_buf;
   input wire dm_sb_rd_bank;
-  input wire [ADDR_W-1:0] dm_sb_rd_addr;
+  input wire [ADDR_W-1:0] bf_sb_rd_addr;
   output wire [SB_W-1:0] seq_sb_rd_data;
   input wire dm_sb_wr_en;
   input wire [1:0] bf_sb_wr_buf;
   input wire dm_sb_wr_bank;
-  input wire [ADDR_W-1:0] dm_sb_wr_addr;
+  input wire [ADDR_W-1:0] bf_sb_wr_addr;
   input wire [SB_W-1:0] dm_sb_wr_data;
 endmodule
