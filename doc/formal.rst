@@ -22,7 +22,8 @@ Results
 -------
 
 Every proof is a full proof, either by property-directed reachability (abc
-pdr) or by k-induction at depth 6 (smtbmc with Yices). None is bounded. The
+pdr) or by k-induction at depth 6 (smtbmc with Yices, or Bitwuzla for the
+sequencer). None is bounded. The
 times are the wall-clock seconds of each task in one serial ``make formal`` on
 the 8-core machine, which took 99 s in all (64 s with ``make -j8 formal``).
 
@@ -32,7 +33,8 @@ Task                    Module            Engine                   Kind   Result
 bz_ctrl_queue@prove     bz_ctrl_queue     abc pdr                  full   proved, 10 s
 bz_fifo@depth3          bz_fifo, depth 3  abc pdr                  full   proved, 14 s
 bz_fifo@depth4          bz_fifo, depth 4  abc pdr                  full   proved, 1 s
-bz_seq@prove            bz_seq            smtbmc, k-induction 6    full   proved, 5 s
+bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full   proved, 91 s
+                                          k-induction 6
 bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full   proved, 2 s
 bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full   proved, 62 s
 ======================= ================= ======================== ====== =============
@@ -70,15 +72,21 @@ level, which moves by push minus pop
 Output held while stalled                        bz_fifo          ``a_f_out_hold``
 A word leaves at its place in line, once and     bz_fifo          ``a_f_track_inside``, ``a_f_track_data``
 unchanged
-z buffers, slots and sbar buffers are taken      bz_seq           ``a_s_take_free``, ``a_s_pick_free``
-from the free pools only
-An owned z buffer, slot or sbar buffer is never  bz_seq           ``a_s_mf_busy``, ``a_s_zb_busy``,
-free and belongs to a live block                                  ``a_s_slot_busy``, ``a_s_sb_busy``
-No two live blocks own the same buffer           bz_seq           ``a_s_zb_pair``, ``a_s_slot_pair``,
-                                                                  ``a_s_sb_pair``
+z buffers, slot parts and sbar parts are taken   bz_seq           ``a_s_take_free``, ``a_s_pick_free``
+from the free pools only, and a part of a split
+buffer only at the N it was split at
+An owned z buffer, slot or sbar part is never    bz_seq           ``a_s_mf_busy``, ``a_s_zb_busy``,
+free, lies in its buffer at the owner's N and                     ``a_s_slot_busy``, ``a_s_sb_busy``
+belongs to a live block
+No two live blocks own the same buffer or part,  bz_seq           ``a_s_zb_pair``, ``a_s_slot_pair``,
+and blocks sharing a physical buffer have one N                   ``a_s_sb_pair``
+No one-port sbar bank is read and written in     bz_seq           ``a_s_sb_port``, ``a_sb_one_access``
+one cycle
 Live contexts run from the oldest to the         bz_seq           ``a_s_ctx_ring``, ``a_s_ctx_count``
 allocation pointer
 Final passes start in block order                bz_seq           ``a_s_final_order``
+No pass starts while an older block of a larger  bz_seq           ``a_s_switch``, ``a_switch_wait``
+N has its final pass still to issue
 IDFT credit at most 64 and equal to issued       bz_seq           ``a_s_credit``, ``a_credit_max``
 minus popped subcarriers
 Beats held match the FIFO state                  bz_demap_fifo    ``a_d_held``
@@ -141,6 +149,8 @@ bz_seq               A block that is not erased hands over a z buffer the MF cla
 bz_seq               A block descriptor has a size code up to N256 and 1 to 4 passes.
 bz_seq               ``dm_pass_done`` names a live context. A final pass is done
                      only after its last z and xbar read, and for the oldest block.
+bz_seq               The demapper never reads and writes one sbar bank in the same
+                     cycle, whatever the handles.
 bz_seq               The IDFT pops only issued subcarriers.
 bz_demap_fifo        The demapper never sends more beats than the FIFO holds (1,280).
 ==================== ================================================================
@@ -170,6 +180,8 @@ bz_ctrl_queue     push accepted when full                        level at most 4
 bz_fifo           output read at the write pointer               tracked word
 bz_seq            release frees the other slot                   free pool helper
 bz_seq            final passes out of block order                final order
+bz_seq            a part of a buffer split at another N taken    sbar pick free
+bz_seq            N-switch wait left out of the issue rule       switch wait
 bz_seq            issue ignores the IDFT credit                  credit at most 64
 bz_demap_fifo     read allowed with a full output buffer         no overwrite
 bz_demap_fifo     wrong beat kept when a word completes          tracked beat

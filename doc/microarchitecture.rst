@@ -247,8 +247,11 @@ The demapper holds the first sample of a frame until ``seq_ctx_rdy`` of its
 handle is high.
 
 sbar buffers have two banks of four-sample words. Bank ``b`` word ``n`` holds
-users ``b, b+2, b+4, b+6`` at time ``n``. A bank sees at most one access per
-cycle.
+users ``b, b+2, b+4, b+6`` at time ``n``. The demapper reads bank 0 when it
+takes the sample with ``c = 0`` and bank 1 in the next cycle, and writes a bank
+back only in a cycle in which that bank is not read. A read and a write in the
+same cycle therefore always go to different banks, whatever their handles. The
+sequencer relies on this when two blocks share a physical bank (below).
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
@@ -271,14 +274,52 @@ Sequencer
 ---------
 
 The sequencer gives each new block a context from a ring of four and issues
-passes. Pass 1 of a block needs a free iteration slot (X or Y, each with its
-xbar buffer) and a free sbar buffer. A later pass issues when the block's
-scalars are computed and the DFT has written at least one subcarrier more than
-the solver has read, and it stays behind the DFT's write pointer. A final pass
-issues only after every older block's final pass. The solver-side state (z
-buffer, iteration slot) is freed when the final pass leaves the solver. The
-context and sbar buffer are freed at ``dm_pass_done`` of the final pass, and a
-slot retires when its last block is freed.
+passes. Pass 1 of a block needs a free iteration slot (an xbar buffer part)
+and a free sbar buffer part at the block's N. A later pass issues when the
+block's scalars are computed and the DFT has written at least one subcarrier
+more than the solver has read for that block, and it stays behind the DFT's
+write count. A final pass issues only after every older block's final pass.
+The solver-side state (z buffer, iteration slot) is freed when the final pass
+leaves the solver. The context and sbar buffer part are freed at
+``dm_pass_done`` of the final pass, and a slot retires when its last block is
+freed.
+
+The two xbar and three sbar buffers are 256 words deep. At N = 256 each holds
+one block. At a smaller N we split a physical buffer into 256/N parts by its
+upper address bits, so a part is addressed as ``{part, k}`` at N = 64 and
+``{part[0], k}`` at N = 128. A physical buffer remembers the N it was split at
+while any part of it is taken, and a block of another N cannot take a part of
+it until all its parts are free. A new block takes a part of a buffer already
+split at its N before it takes a whole buffer, which keeps whole buffers free
+for a change of N. The ring of four contexts bounds the blocks in flight,
+typically three iterating and one whose final pass is in the transforms and
+the demapper.
+
+============ ============== ============= ==================================
+N            Iteration      sbar buffer   Blocks that can iterate at once
+             slots          parts
+============ ============== ============= ==================================
+64           8              12            four (bounded by the contexts)
+128          4              6             four (bounded by the contexts)
+256          2              3             two
+============ ============== ============= ==================================
+
+Two blocks can own parts of one physical buffer while their frames follow
+each other through the transforms. The xbar buffers use the two-port wrapper
+``bz_ram_dp``, so the DFT's write for one block and the solver's read for
+another never compete for a port. The sbar banks are one-port RAMs, and a
+read and a write of one bank never meet because of the demapper's bank rule
+above. The sequencer checker asserts both the bank rule and that no one-port
+bank sees two accesses in a cycle.
+
+Passes of different N cost a transform drain at every change (see Pass
+pipeline), and oldest-first issue alternates N on every pass while blocks of
+both sizes iterate. After a switch to a smaller N we therefore issue no pass of
+a block while an older block of a larger N has not yet issued its final pass.
+The older blocks then finish without drains, and the new blocks start in one
+run behind them. A switch to a larger N needs no such rule, because a block of
+the larger N takes longer to arrive than the smaller blocks ahead of it take to
+finish.
 
 The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
@@ -308,6 +349,12 @@ targets with it.
 ============================== ===================================================
 Buffer                         Size
 ============================== ===================================================
+z buffers                      4 x 256 words, one-port, one per block from the MF
+                               to its final pass
+xbar buffers                   2 x 256 words, two-port, split into 256/N parts
+sbar buffers                   3 x 2 banks x 256 words, one-port, split into
+                               256/N parts
+Block contexts                 4
 LLR FIFO                       1,280 beats, in 320 words of four beats. A final
                                pass at N = 256 and 256-QAM reserves up to 1,042.
 IDFT input buffer              64 subcarriers
