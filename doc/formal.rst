@@ -86,7 +86,7 @@ Live contexts run from the oldest to the         bz_seq           ``a_s_ctx_ring
 allocation pointer
 Final passes start in block order                bz_seq           ``a_s_final_order``
 No pass starts while an older block of a larger  bz_seq           ``a_s_switch``, ``a_switch_wait``
-N has its final pass still to issue
+N has a pass to issue before its final pass
 IDFT credit at most 64 and equal to issued       bz_seq           ``a_s_credit``, ``a_credit_max``
 minus popped subcarriers
 Beats held match the FIFO state                  bz_demap_fifo    ``a_d_held``

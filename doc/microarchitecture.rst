@@ -312,14 +312,16 @@ read and a write of one bank never meet because of the demapper's bank rule
 above. The sequencer checker asserts both the bank rule and that no one-port
 bank sees two accesses in a cycle.
 
-Passes of different N cost a transform drain at every change (see Pass
-pipeline), and oldest-first issue alternates N on every pass while blocks of
-both sizes iterate. After a switch to a smaller N we therefore issue no pass of
-a block while an older block of a larger N has not yet issued its final pass.
-The older blocks then finish without drains, and the new blocks start in one
-run behind them. A switch to a larger N needs no such rule, because a block of
-the larger N takes longer to arrive than the smaller blocks ahead of it take to
-finish.
+Every change of N costs time in the transforms (see Pass pipeline), and
+oldest-first issue would alternate N on every pass while blocks of both sizes
+iterate. After a switch to a smaller N we therefore issue no pass of a block
+while an older block of a larger N has yet to issue the pass before its final
+one. The new blocks then fill the solver's wait for those final passes, which
+costs two changes of N, and start in one run after them. Waiting for the final
+passes themselves would save one change but leave the solver idle for a whole
+round trip at the larger N. A switch to a larger N needs no such rule,
+because a block of the larger N takes longer to arrive than the smaller blocks
+ahead of it take to finish.
 
 The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
@@ -345,6 +347,21 @@ The scalar path exceeds its budget because it runs eight users through one
 reciprocal. Most of it overlaps the IDFT latency, and a frame whose scalars are
 late waits at the demapper input. The full-load run keeps its input and solver
 targets with it.
+
+A block needs about ``8 N + 260`` cycles between the starts of two of its
+passes, so its four passes span ``3 (8 N + 260) + 4 N`` cycles. Dividing that
+by the block period at line rate gives the blocks that must iterate at once.
+The iteration slots cover it at every N, with a block to spare at N = 64 and
+128.
+
+====== ============== ========= ============ ============== ===============
+N      Block period   Pass      Round trip   Four passes    Blocks needed
+       (CP = N/8)                            span           at once
+====== ============== ========= ============ ============== ===============
+64     1,125          256       772          2,572          3
+128    2,250          512       1,284        4,364          2
+256    4,500          1,024     2,308        7,948          2
+====== ============== ========= ============ ============== ===============
 
 ============================== ===================================================
 Buffer                         Size

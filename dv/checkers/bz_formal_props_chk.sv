@@ -222,6 +222,8 @@ module bz_formal_seq_chk (
   logic [3:0] sb_own;
   logic [3:0] reads_done;
   logic [2:0] blk_no[4];
+  logic [2:0] issued[4];
+  logic [2:0] npass_of[4];
   logic [2:0] alloc_count;
   logic [2:0] final_count;
   int outstanding;
@@ -245,6 +247,8 @@ module bz_formal_seq_chk (
           zb_own[seq_alloc_ptr_q] <= 1'b1;
         end
         reads_done[seq_alloc_ptr_q] <= 1'b0;
+        issued[seq_alloc_ptr_q] <= '0;
+        npass_of[seq_alloc_ptr_q] <= (blk_erase || blk_passes == 0) ? 3'd1 : 3'(blk_passes);
         blk_no[seq_alloc_ptr_q] <= alloc_count;
         alloc_count <= alloc_count + 1'b1;
       end
@@ -252,6 +256,7 @@ module bz_formal_seq_chk (
         slot_own[seq_sel_hdl] <= 1'b1;
         sb_own[seq_sel_hdl] <= 1'b1;
       end
+      if (seq_sel_go) issued[seq_sel_hdl] <= issued[seq_sel_hdl] + 1'b1;
       if (seq_sel_go && seq_sel_final) final_count <= final_count + 1'b1;
       if (seq_rel) begin
         slot_own[seq_rel_hdl] <= 1'b0;
@@ -277,8 +282,7 @@ module bz_formal_seq_chk (
       ctx_ncode[h] = seq_ctx_q[h][BZ_C_DESC_LSB+BZ_D_NCODE_LSB+:2];
     end
     for (int h = 0; h < 4; h++) begin
-      if (seq_ctx_valid_q[h] && age_of[h] < age_of[seq_sel_hdl] &&
-          3'(blk_no[h] - (alloc_count - nvalid)) >= 3'(final_count - (alloc_count - nvalid)) &&
+      if (seq_ctx_valid_q[h] && age_of[h] < age_of[seq_sel_hdl] && issued[h] + 3'd1 < npass_of[h] &&
           ctx_ncode[h] > ctx_ncode[seq_sel_hdl])
         switch_wait = 1'b1;
     end

@@ -73,6 +73,8 @@ module bz_seq_chk (
   localparam int PT_PASS1 = 5;
   localparam int PT_ERASE = 6;
   localparam int C_NCODE = 0;
+  localparam int C_PASS = 11;
+  localparam int C_ERASE = 67;
 
   // Parts of a physical buffer and where a part sits in it
   function automatic int nparts(logic [1:0] ncode);
@@ -98,9 +100,10 @@ module bz_seq_chk (
   logic [3:0] chk_sb_of[4];
   logic chk_last_read;
   logic [1:0] chk_last_hdl;
-  // Shadow of the blocks in flight: age, N and final pass seen at the solver
+  // Shadow of the blocks in flight: age, N, and passes seen at the solver
   logic [3:0] chk_live;
-  logic [3:0] chk_fin_seen;
+  int chk_seen[4];
+  int chk_npass[4];
   int chk_blk_no[4];
   logic [1:0] chk_ncode[4];
   int chk_alloc_count;
@@ -114,7 +117,6 @@ module bz_seq_chk (
       chk_slot_held <= '0;
       chk_sb_held <= '0;
       chk_live <= '0;
-      chk_fin_seen <= '0;
       chk_alloc_count <= 0;
     end else begin
       if (chk_last_read) begin
@@ -136,13 +138,15 @@ module bz_seq_chk (
         chk_slot_of[seq_sel_hdl] <= seq_slot_pick;
         chk_sb_of[seq_sel_hdl] <= seq_sb_pick;
       end
-      if (seq_sol_valid && seq_sol_first && seq_sol_pt[PT_FINAL]) begin
-        chk_fin_seen[seq_sol_pt[1:0]] <= 1'b1;
+      if (seq_sol_valid && seq_sol_first) begin
+        chk_seen[seq_sol_pt[1:0]] <= chk_seen[seq_sol_pt[1:0]] + 1;
       end
       if (mf_blk_valid) begin
         chk_zb_of[seq_alloc_ptr_q] <= mf_blk_zbuf;
         chk_live[seq_alloc_ptr_q] <= 1'b1;
-        chk_fin_seen[seq_alloc_ptr_q] <= 1'b0;
+        chk_seen[seq_alloc_ptr_q] <= 0;
+        chk_npass[seq_alloc_ptr_q] <= (mf_blk_ctx[C_ERASE] || mf_blk_ctx[C_PASS+:3] == 3'd0) ? 1 :
+            int'(mf_blk_ctx[C_PASS+:3]);
         chk_blk_no[seq_alloc_ptr_q] <= chk_alloc_count;
         chk_ncode[seq_alloc_ptr_q] <= mf_blk_ctx[C_NCODE+:2];
         chk_alloc_count <= chk_alloc_count + 1;
@@ -171,7 +175,7 @@ module bz_seq_chk (
           (chk_sb_of[h][1:0] == seq_sb_pick[1:0] || chk_ncode[h] != seq_sel_ncode))
         chk_sb_clash = 1'b1;
       if (chk_live[h] && chk_live[sol_hdl] && chk_blk_no[h] < chk_blk_no[sol_hdl] &&
-          chk_ncode[h] > chk_ncode[sol_hdl] && !chk_fin_seen[h])
+          chk_ncode[h] > chk_ncode[sol_hdl] && chk_seen[h] + 1 < chk_npass[h])
         chk_switch_wait = 1'b1;
     end
   end
@@ -336,11 +340,11 @@ module bz_seq_chk (
                    seq_sol_pt[1:0] == chk_fin_exp)
   else $error("final pass of handle %0d issued out of block order", seq_sol_pt[1:0]);
 
-  // No pass of a smaller N while an older block of a larger N has its final pass
-  // still to issue
+  // No pass of a smaller N while an older block of a larger N has a pass to
+  // issue before its final one
   a_switch_wait :
   assert property (seq_sol_valid && seq_sol_first |-> !chk_switch_wait)
-  else $error("pass of handle %0d at N code %0d issued ahead of an older block's final pass",
+  else $error("pass of handle %0d at N code %0d issued ahead of an older block's passes",
               sol_hdl, seq_sol_pt[PT_NCODE+:2]);
 
   // IG and B of a pass complete only once the demapper has left the pass before

@@ -188,6 +188,8 @@ module bz_seq_fv (
   logic [BZ_NCTX-1:0] sb_own;
   logic [BZ_NCTX-1:0] reads_done;
   logic [BZ_NCTX-1:0] fin_issued;
+  logic [2:0] issued[0:BZ_NCTX-1];
+  logic [2:0] npass_of[0:BZ_NCTX-1];
   logic [2:0] blk_no[0:BZ_NCTX-1];
   logic [2:0] alloc_count;
   logic [2:0] final_count;
@@ -204,7 +206,11 @@ module bz_seq_fv (
       alloc_count <= '0;
       final_count <= '0;
       outstanding <= '0;
-      for (int h = 0; h < BZ_NCTX; h++) blk_no[h] <= '0;
+      for (int h = 0; h < BZ_NCTX; h++) begin
+        blk_no[h] <= '0;
+        issued[h] <= '0;
+        npass_of[h] <= '0;
+      end
     end else begin
       if (mf_zb_take) mf_own[seq_zb_idx] <= 1'b1;
       if (mf_blk_valid) begin
@@ -214,6 +220,8 @@ module bz_seq_fv (
         end
         reads_done[alloc_ptr] <= 1'b0;
         fin_issued[alloc_ptr] <= 1'b0;
+        issued[alloc_ptr] <= '0;
+        npass_of[alloc_ptr] <= (blk_erase || blk_passes == 0) ? 3'd1 : 3'(blk_passes);
         blk_no[alloc_ptr] <= alloc_count;
         alloc_count <= alloc_count + 1'b1;
       end
@@ -221,6 +229,7 @@ module bz_seq_fv (
         slot_own[sel_hdl] <= 1'b1;
         sb_own[sel_hdl] <= 1'b1;
       end
+      if (sel_go) issued[sel_hdl] <= issued[sel_hdl] + 1'b1;
       if (sel_go && sel_final) begin
         final_count <= final_count + 1'b1;
         fin_issued[sel_hdl] <= 1'b1;
@@ -293,7 +302,7 @@ module bz_seq_fv (
     base_no = alloc_count - nvalid;
     switch_wait = 1'b0;
     for (int h = 0; h < BZ_NCTX; h++) begin
-      if (ctx_valid[h] && !fin_issued[h] && age_of[h] < age_of[sel_hdl] &&
+      if (ctx_valid[h] && issued[h] + 3'd1 < npass_of[h] && age_of[h] < age_of[sel_hdl] &&
           ctx_ncode[h] > ctx_ncode[sel_hdl]) begin
         switch_wait = 1'b1;
       end
@@ -358,7 +367,7 @@ module bz_seq_fv (
       end
 
       // Final passes start in block order, and no pass of a smaller N starts while
-      // an older block of a larger N has its final pass to come
+      // an older block of a larger N has a pass to come before its final one
       if (sel_go && sel_final) a_final_order: assert (blk_no[sel_hdl] == final_count);
       if (sel_go) a_switch_wait: assert (!switch_wait);
 
@@ -374,7 +383,7 @@ module bz_seq_fv (
           assert (fin_issued[h] == ({1'b0, age_of[h]} < nfin));
           assert (dut.seq_ctx_pass_q[h] <= dut.seq_ctx_npass[h]);
           assert (fin_issued[h] == (dut.seq_ctx_pass_q[h] == dut.seq_ctx_npass[h]));
-          assert (fin_issued[h] == dut.seq_ctx_fin_q[h]);
+          assert (issued[h] == dut.seq_ctx_pass_q[h] && npass_of[h] == dut.seq_ctx_npass[h]);
           assert (ctx_ncode[h] <= BZ_N256);
           assert (!reads_done[h] || fin_issued[h]);
           assert (slot_own[h] == (dut.seq_ctx_pass_q[h] != 0 && !reads_done[h]));

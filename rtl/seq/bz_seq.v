@@ -160,7 +160,6 @@ module bz_seq (
   reg [1:0] seq_ctx_zb_q[0:BZ_NCTX-1];
   reg [SEQ_XB_ID_W-1:0] seq_ctx_slot_q[0:BZ_NCTX-1];
   reg [SEQ_SB_ID_W-1:0] seq_ctx_sb_q[0:BZ_NCTX-1];
-  reg [BZ_NCTX-1:0] seq_ctx_fin_q;
   reg [BZ_NCTX-1:0] seq_ctx_wait;
   reg [PASS_W-1:0] seq_ctx_pass_q[0:BZ_NCTX-1];
   reg [PASS_W-1:0] seq_ctx_dm_q[0:BZ_NCTX-1];
@@ -337,13 +336,15 @@ module bz_seq (
   end
 
   // After a switch to a smaller N, the blocks of the new N wait until every
-  // older block of a larger N has issued its final pass. Alternating N on every
-  // pass would pay a transform drain each time.
+  // older block of a larger N has issued the pass before its final one.
+  // Alternating N on every pass would pay a change of N in the transforms each
+  // time. Letting the new blocks fill the solver's wait for those final passes
+  // costs two changes and no more.
   always @(*) begin
     for (h = 0; h < BZ_NCTX; h = h + 1) begin
       seq_ctx_wait[h] = 1'b0;
       for (i = 0; i < BZ_NCTX; i = i + 1) begin
-        if (seq_ctx_valid_q[i] && !seq_ctx_fin_q[i] &&
+        if (seq_ctx_valid_q[i] && seq_ctx_pass_q[i] + 3'd1 < seq_ctx_npass[i] &&
             seq_ctx_ncode[i*2+:2] > seq_ctx_ncode[h*2+:2] &&
             (i[BZ_HDL_W-1:0] - seq_old_ptr_q) < (h[BZ_HDL_W-1:0] - seq_old_ptr_q)) begin
           seq_ctx_wait[h] = 1'b1;
@@ -482,7 +483,6 @@ module bz_seq (
     if (!rst_n) begin
       seq_ctx_valid_q <= {BZ_NCTX{1'b0}};
       seq_ctx_lu_ok_q <= {BZ_NCTX{1'b0}};
-      seq_ctx_fin_q   <= {BZ_NCTX{1'b0}};
       for (h = 0; h < BZ_NCTX; h = h + 1) begin
         seq_ctx_zb_q[h]   <= 2'd0;
         seq_ctx_slot_q[h] <= {SEQ_XB_ID_W{1'b0}};
@@ -498,7 +498,6 @@ module bz_seq (
       if (mf_blk_valid) begin
         seq_ctx_valid_q[seq_alloc_ptr_q] <= 1'b1;
         seq_ctx_lu_ok_q[seq_alloc_ptr_q] <= 1'b1;
-        seq_ctx_fin_q[seq_alloc_ptr_q]   <= 1'b0;
         seq_ctx_zb_q[seq_alloc_ptr_q]    <= mf_blk_zbuf;
         seq_ctx_pass_q[seq_alloc_ptr_q]  <= {PASS_W{1'b0}};
         seq_ctx_dm_q[seq_alloc_ptr_q]    <= 3'd1;
@@ -513,7 +512,6 @@ module bz_seq (
           seq_ctx_sb_q[seq_sel_hdl]   <= seq_sb_pick;
         end
         if (seq_sel_final) begin
-          seq_ctx_fin_q[seq_sel_hdl] <= 1'b1;
           seq_fin_ptr_q <= seq_fin_ptr_q + 1'b1;
         end
       end
