@@ -23,9 +23,10 @@ Results
 
 Every proof is a full proof, either by property-directed reachability (abc
 pdr) or by k-induction at depth 6 (smtbmc with Yices, or Bitwuzla for the
-sequencer). None is bounded. The
-times are the wall-clock seconds of each task in one serial ``make formal`` on
-the 8-core machine, which took 99 s in all (64 s with ``make -j8 formal``).
+sequencer, where Yices did not finish the induction step in 240 s). None is
+bounded. The times are the wall-clock seconds of each task in one serial
+``make formal`` on the 8-core machine, which took 99 s in all (64 s with
+``make -j8 formal``).
 
 ======================= ================= ======================== ====== =============
 Task                    Module            Engine                   Kind   Result as run

@@ -70,6 +70,12 @@ noise_var at its minimum                        ``noise_min``
 singular G, pivot floor                         ``pivot_clamp``, solver unit testbench
 modulation and N change while two blocks        ``slot_switch`` (4 to 1 and 4 to 2 passes)
 iterate
+three blocks iterating in parts of split        ``rate_n64_p4``, ``rate_n128_p4`` of ``make
+buffers, two parts of one sbar bank read and    measure-perf``, with the sequencer checker's
+written in one cycle                            buffer map and one-port assertions
+line-rate slot switches 256 to 64, 256 to 128,  ``switch_256_64``, ``switch_256_128``,
+64 to 256, 128 to 256 and 4 to 1 passes with    ``switch_64_256``, ``switch_128_256``,
+blocks in flight                                ``switch_n64_p4_p1`` of ``make measure-perf``
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
@@ -183,8 +189,8 @@ Point                          Not exercised
                                a z buffer or context queue room
 ``bz_mf.v:245``                a block skipped by a tag ahead while the context
                                queue is full
-``bz_seq.v:514``               a DFT write to an iteration slot in the cycle
-                               that its reading pass issues its last subcarrier
+``bz_seq.v:598``               a DFT write for a block in the cycle that its
+                               reading pass issues its last subcarrier
 ``bz_demap_dim.v:296``         an active user whose B mantissa is zero
 ``bz_sol_func.vh:21``          the upper clamp of the 17-bit squared-magnitude
                                sum
