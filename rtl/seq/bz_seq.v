@@ -173,10 +173,10 @@ module bz_seq (
   // Buffer pools
   reg [BZ_NZBUF-1:0] seq_zb_free_q;
   reg [BZ_NZBUF-1:0] seq_zb_free_d;
-  wire [2:0] seq_slot_avail;
-  wire [3*SEQ_XB_ID_W-1:0] seq_slot_picks;
-  wire [2:0] seq_sb_avail;
-  wire [3*SEQ_SB_ID_W-1:0] seq_sb_picks;
+  wire [3:0] seq_slot_avail;
+  wire [4*SEQ_XB_ID_W-1:0] seq_slot_picks;
+  wire [3:0] seq_sb_avail;
+  wire [4*SEQ_SB_ID_W-1:0] seq_sb_picks;
   // verilator lint_off UNUSEDSIGNAL
   // Pool state, read by the checkers only
   wire [BZ_NXBUF*SEQ_NPART-1:0] seq_slot_busy;

@@ -21,7 +21,7 @@ module bz_seq_pool (
   parameter integer BUF_W = 1;
 
   localparam integer ID_W = BUF_W + SEQ_PART_W;
-  localparam integer NCODES = 3;
+  localparam integer NCODES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -52,11 +52,12 @@ module bz_seq_pool (
     end
   endfunction
 
-  // Free part per N: a part of a buffer split at that N, else a whole buffer
+  // Free part per N: a part of a buffer split at that N, else a whole buffer.
+  // The unused fourth N code never finds one.
   always @(*) begin
     pool_avail = {NCODES{1'b0}};
     pool_pick  = {(NCODES * ID_W) {1'b0}};
-    for (c = 0; c < NCODES; c = c + 1) begin
+    for (c = 0; c <= BZ_N256; c = c + 1) begin
       for (b = NBUF - 1; b >= 0; b = b - 1) begin
         if (pool_busy_q[b] == {SEQ_NPART{1'b0}}) begin
           pool_avail[c] = 1'b1;
