@@ -319,7 +319,13 @@ while an older block of a larger N has yet to issue the pass before its final
 one. The new blocks then fill the solver's wait for those final passes, which
 costs two changes of N, and start in one run after them. Waiting for the final
 passes themselves would save one change but leave the solver idle for a whole
-round trip at the larger N. A switch to a larger N needs no such rule,
+round trip at the larger N. With the transforms changing N stage by stage, a
+line-rate switch from two N = 256 slots to N = 128 slots (four passes,
+256-QAM) gave a worst latency of 11,510 cycles with this rule, against 12,747
+cycles and 1,103 cycles of LLR FIFO stalls when the new blocks waited for the
+final passes, because three N = 128 final passes then ran back to back. The
+figures are from ``make measure-perf`` on the RTL. A switch to a larger N
+needs no such rule,
 because a block of the larger N takes longer to arrive than the smaller blocks
 ahead of it take to finish.
 

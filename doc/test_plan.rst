@@ -73,9 +73,6 @@ iterate
 three blocks iterating in parts of split        ``rate_n64_p4``, ``rate_n128_p4`` of ``make
 buffers, two parts of one sbar bank read and    measure-perf``, with the sequencer checker's
 written in one cycle                            buffer map and one-port assertions
-line-rate slot switches 256 to 64, 256 to 128,  ``switch_256_64``, ``switch_256_128``,
-64 to 256, 128 to 256 and 4 to 1 passes with    ``switch_64_256``, ``switch_128_256``,
-blocks in flight                                ``switch_n64_p4_p1`` of ``make measure-perf``
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
