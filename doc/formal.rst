@@ -114,7 +114,9 @@ to retire.
 The sequencer harness ``bz_seq_fv.sv`` keeps its own record of who owns what,
 as the neighbours see it: the z buffers the MF has claimed but not handed over,
 and for every context the z buffer, slot and sbar buffer it holds. It also
-numbers blocks as they are allocated and counts final passes as they start. The
+numbers blocks as they are allocated, counts the passes each block has started
+and counts final passes as they start. The split pools are proved through
+their busy bits and split N, which must match the parts the live blocks hold. The
 scalar unit and the buffer RAMs are replaced by the empty modules in
 ``bz_seq_stubs.sv``, so their outputs are free. Note that this makes the scalar
 done events arbitrary, which only makes the proof stronger for the rules above.
