@@ -26,7 +26,9 @@ pdr) or by k-induction at depth 6 (smtbmc with Yices, or Bitwuzla for the
 sequencer, where Yices did not finish the induction step in 240 s). None is
 bounded. The times are the wall-clock seconds of each task in one serial
 ``make formal`` on the 8-core machine, which took 99 s in all (64 s with
-``make -j8 formal``).
+``make -j8 formal``). The sequencer's time is from a later ``make -j2 formal``
+on the same machine under a heavy load from other jobs, in which the other
+tasks took two to fourteen times their figures here.
 
 ======================= ================= ======================== ====== =============
 Task                    Module            Engine                   Kind   Result as run
@@ -34,7 +36,7 @@ Task                    Module            Engine                   Kind   Result
 bz_ctrl_queue@prove     bz_ctrl_queue     abc pdr                  full   proved, 10 s
 bz_fifo@depth3          bz_fifo, depth 3  abc pdr                  full   proved, 14 s
 bz_fifo@depth4          bz_fifo, depth 4  abc pdr                  full   proved, 1 s
-bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full   proved, 91 s
+bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full   proved, 76 s
                                           k-induction 6
 bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full   proved, 2 s
 bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full   proved, 62 s
