@@ -28,7 +28,7 @@ bounded. The times are the wall-clock seconds of each task in one serial
 ``make formal`` on the 8-core machine, which took 99 s in all (64 s with
 ``make -j8 formal``). The sequencer's time is from a later ``make -j2 formal``
 on the same machine under a heavy load from other jobs, in which the other
-tasks took two to fourteen times their figures here.
+tasks took four to nineteen times their figures here.
 
 ======================= ================= ======================== ====== =============
 Task                    Module            Engine                   Kind   Result as run
