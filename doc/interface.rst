@@ -261,10 +261,11 @@ skew FIFO, and the mark clears as soon as one is. When all four units are
 absent, nothing is waited for and each frame is erased as soon as it is
 awaited.
 
-The combiner starts or erases the awaited frame within
-``18N + 1 + LATE_TIMEOUT + 3`` cycles of the first cycle in which a unit shows
-a header of it or of a later frame, or in which at most one unit is not
-absent, whatever the units send. When the first or second condition starts
+The next frame in queue order is awaited within 8 cycles of the end or
+erasure of the frame before it, once its slot is queued. The combiner starts
+or erases the awaited frame within ``18N + 1 + LATE_TIMEOUT + 3`` cycles of
+the first cycle in which it is awaited and a unit shows a header of it or of a
+later frame, or at most one unit is not absent, whatever the units send. When the first or second condition starts
 the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
 of that cycle. Cycles in which the sequencer holds back a z buffer or a block
 context are not counted. After the frame has started, each beat follows the
