@@ -16,7 +16,7 @@ from bzmodel import tlm  # noqa: E402
 
 NCODE = {64: 0, 128: 1, 256: 2}
 SLOT_DEFAULTS = dict(n=64, cp=None, passes=1, blocks=2, mask=0xFF, mod=0, snr_db=20.0, spread_db=0.0,
-                     user_db=None, taps=3, noise_var=None, clone=())
+                     user_db=None, taps=3, noise_var=None, clone=(), ant_gap=0)
 
 
 def expand_slots(case):
@@ -199,6 +199,9 @@ def write(outdir, slots, pushes, chn, ant, res, case):
     with open(os.path.join(outdir, "ant.txt"), "w") as f:
         for last, user, data in zip(ant.last.tolist(), ant.user.tolist(), lane_hex(ant.lanes)):
             f.write("%d %02x %s\n" % (last, user & 0xFF, data))
+    with open(os.path.join(outdir, "ant_gap.txt"), "w") as f:
+        for slot in slots:
+            f.write("%d\n" % int(slot["ant_gap"]))
     with open(os.path.join(outdir, "llr.txt"), "w") as f:
         for tid, tuser, last, data in res.llr:
             f.write("%x %03x %d %016x\n" % (tid, tuser, last, data))
@@ -213,7 +216,8 @@ def write(outdir, slots, pushes, chn, ant, res, case):
         description=case.get("description", ""),
         pushes=len(pushes),
         slots=[dict(tag=d.tag, n=d.n, cp=d.cp, passes=d.passes, blocks=d.nblk, mask=d.mask, mod=d.mods,
-                    noise_var=d.noise_var, block_period_cycles=(d.n + d.cp) * 15.625) for d in res.slots],
+                    noise_var=d.noise_var, block_period_cycles=(d.n + d.cp) * 15.625,
+                    ant_gap_cycles=int(slot["ant_gap"])) for d, slot in zip(res.slots, slots)],
         blocks=len(res.blocks),
         block_list=[[b["tag"], b["blk"], int(b["erased"])] for b in res.blocks],
         erased_blocks=sum(int(b["erased"]) for b in res.blocks),

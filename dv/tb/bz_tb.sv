@@ -182,6 +182,7 @@ module bz_tb;
   logic  [31:0] desc_mod            [ $];
   logic  [31:0] desc_noise          [ $];
   bit           desc_reject         [ $];
+  int           slot_gap            [ $];
   string        counter_name        [ $];
   int           counter_value       [ $];
   int           status_lines = 0;
@@ -272,6 +273,26 @@ module bz_tb;
       if (words.size() != 2) $fatal(1, "[tb] malformed counter line in %s: %s", path, line);
       counter_name.push_back(words[0]);
       counter_value.push_back(words[1].atoi());
+    end
+    $fclose(fd);
+  endtask
+
+  // Idle antenna cycles before each slot, one line per slot. Cases written
+  // before the file existed have none.
+  task automatic load_gaps(input string path);
+    int fd;
+    int count;
+    int value;
+    slot_gap.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(fd, "%d\n", value);
+      if (count == 1) slot_gap.push_back(value);
+      else if (count == 0) $fatal(1, "[tb] malformed line %0d in %s", slot_gap.size() + 1, path);
+      else break;
     end
     $fclose(fd);
   endtask
@@ -555,6 +576,27 @@ module bz_tb;
     return periods;
   endfunction
 
+  // Idle cycles before the first antenna packet of every slot but the first
+  function automatic int_queue antenna_leads();
+    int leads[$];
+    int slot;
+    logic [3:0] tag;
+    logic [3:0] last_tag;
+    slot = 0;
+    for (int i = 0; i < u_ant.beat_data.size(); i++) begin
+      if (i > 0 && !u_ant.beat_last[i-1]) continue;
+      tag = u_ant.beat_user[i][7:4];
+      if (i > 0 && tag != last_tag) begin
+        while (slot < slot_gap.size() - 1 && slot % 16 != tag) slot++;
+        leads.push_back(slot < slot_gap.size() && slot % 16 == tag ? slot_gap[slot] : 0);
+      end else begin
+        leads.push_back(0);
+      end
+      last_tag = tag;
+    end
+    return leads;
+  endfunction
+
   // The first access after a reset is the first descriptor's noise word, read
   // back at once, because a write lost to the reset synchronizer is the hazard.
   task automatic run_case();
@@ -693,6 +735,7 @@ module bz_tb;
     load_descriptors({case_dir, "/desc.txt"});
     load_status({case_dir, "/status.txt"});
     load_counters({case_dir, "/counters.txt"});
+    load_gaps({case_dir, "/ant_gap.txt"});
     u_ant.load({case_dir, "/ant.txt"});
     u_chn.load({case_dir, "/chn.txt"});
     u_sb.load({case_dir, "/llr.txt"}, case_name);
@@ -704,7 +747,10 @@ module bz_tb;
 
     u_ant.configure(ant_period > 0 ? 0 : ant_gap_pct, ant_period, seed * 7 + 1);
     u_chn.configure(chn_gap_pct, 0, seed * 7 + 2);
-    if (ant_spread) u_ant.set_periods(antenna_periods());
+    if (ant_spread) begin
+      u_ant.set_periods(antenna_periods());
+      u_ant.set_leads(antenna_leads());
+    end
     u_sink.configure(sink_mode, ready_pct, freeze_len, freeze_every, seed * 7 + 3);
     u_mon.watchdog_limit = watchdog;
     u_ant.enable = 1;

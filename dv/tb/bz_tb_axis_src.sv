@@ -26,6 +26,7 @@ module bz_tb_axis_src #(
   int                gap_pct = 0;
   int                period = 0;
   int                packet_period    [$];
+  int                packet_lead      [$];
   int                rng = 1;
 
   // progress
@@ -75,7 +76,7 @@ module bz_tb_axis_src #(
   endtask
 
   // Spread mode: beat i of packet p is due at start(p) + i*period(p)/length(p),
-  // start(p) being the sum of the earlier periods.
+  // start(p) being the sum of the earlier periods and leads and its own lead.
   task automatic plan();
     int packet_start;
     int packet_index;
@@ -90,6 +91,7 @@ module bz_tb_axis_src #(
       beat_cycle.push_back(0);
       if (beat_last[i] || i == beat_data.size() - 1) begin
         length = i - packet_start + 1;
+        if (packet_index < packet_lead.size()) due_cycle += packet_lead[packet_index];
         this_period = packet_index < packet_period.size() ? packet_period[packet_index] : period;
         for (int j = packet_start; j <= i; j++)
         beat_cycle[j] = due_cycle + ((j - packet_start) * this_period) / length;
@@ -114,6 +116,12 @@ module bz_tb_axis_src #(
   // Per-packet periods, in packet order
   task automatic set_periods(input int periods[$]);
     packet_period = periods;
+    plan();
+  endtask
+
+  // Idle cycles before each packet, in packet order
+  task automatic set_leads(input int leads[$]);
+    packet_lead = leads;
     plan();
   endtask
 

@@ -28,6 +28,12 @@ module bz_tb_monitor (
   int ant_stall_running = 0;
   int first_ant_cycle = -1;
 
+  // antenna stall episodes after the first beat, the first few printed
+  localparam int StallEpisodesShown = 20;
+  int stall_start = -1;
+  int stall_chn_busy = 0;
+  int stall_episodes = 0;
+
   // antenna packets, by {tag, block}
   bit ant_in_packet = 0;
   logic [7:0] ant_key;
@@ -52,6 +58,9 @@ module bz_tb_monitor (
     ant_stall = 0;
     ant_stall_running = 0;
     first_ant_cycle = -1;
+    stall_start = -1;
+    stall_chn_busy = 0;
+    stall_episodes = 0;
     ant_in_packet = 0;
     llr_open = 0;
     latency_count = 0;
@@ -89,7 +98,26 @@ module bz_tb_monitor (
     // antenna stream
     if (ant_tvalid && !ant_tready && rst_n) begin
       ant_stall++;
-      if (first_ant_cycle >= 0) ant_stall_running++;
+      if (first_ant_cycle >= 0) begin
+        ant_stall_running++;
+        if (stall_start < 0) begin
+          stall_start = cycle;
+          stall_chn_busy = 0;
+        end
+        if (chn_tvalid) stall_chn_busy++;
+      end
+    end else if (stall_start >= 0) begin
+      stall_episodes++;
+      if (stall_episodes <= StallEpisodesShown)
+        $display(
+            "[meas] antenna held back %0d cycles from cycle %0d in tag %0d blk %0d, channel valid in %0d",
+            cycle - stall_start,
+            stall_start,
+            (ant_in_packet ? ant_key : ant_tuser) >> 4,
+            (ant_in_packet ? ant_key : ant_tuser) & 4'hF,
+            stall_chn_busy
+        );
+      stall_start = -1;
     end
     if (rst_n && ant_tvalid && ant_tready) begin
       idle_cycles = 0;
