@@ -20,10 +20,13 @@ TOP_EXTRA_RUNS ?= smoke@ready@2 multipass@freeze@3 mod_n128@freeze@4 mixed@ready
 TOP_RUNS ?= $(foreach c,$(TOP_CASES),$(c)@$(or $(TB_SINK_$(c)),random)@$(TOP_SEED)) \
 	$(foreach r,$(TOP_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(TOP_CASES)),$(r)))
 
-# Per-case settings. The full-load case paces every antenna block over its
-# symbol time and holds the latency and backpressure targets.
-TB_SINK_throughput := ready
-TB_ARGS_throughput := +ant_spread +chn_gap=0 +max_latency=12000 +max_ant_stall=0
+# Per-case settings. The line-rate cases pace every antenna block over its
+# symbol time, drain the LLRs with an always-ready sink and hold the latency
+# and backpressure targets.
+TB_LINE_RATE_CASES := throughput switch_n256_n64 switch_n256_n128 switch_n64_n256 switch_n128_n256 \
+	switch_p4_p1_n64
+TB_LINE_RATE_ARGS := +ant_spread +chn_gap=0 +max_latency=12000 +max_ant_stall=0
+$(foreach c,$(TB_LINE_RATE_CASES),$(eval TB_SINK_$(c) := ready)$(eval TB_ARGS_$(c) := $(TB_LINE_RATE_ARGS)))
 
 TB_RESULTS := $(addprefix $(TB_BUILD)/runs/,$(addsuffix .result,$(TOP_RUNS)))
 TB_VL_RESULTS := $(addprefix $(TB_BUILD)/vl-runs/,$(addsuffix .result,$(TOP_RUNS)))

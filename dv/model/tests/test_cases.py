@@ -3,6 +3,7 @@
 import glob
 import json
 import os
+import re
 import sys
 
 import pytest
@@ -60,3 +61,23 @@ def test_files_reproduce_results(name, tmp_path):
     assert again.counters == res.counters
     with open(tmp_path / "desc.txt") as f:
         assert [line.rstrip().endswith(" E") for line in f] == again.rejected
+
+
+def line_rate_cases():
+    root = os.path.join(os.path.dirname(__file__), "..", "..")
+    with open(os.path.join(root, "tb", "tb.mk")) as f:
+        text = f.read().replace("\\\n", " ")
+    names = re.search(r"^TB_LINE_RATE_CASES\s*:=(.*)$", text, re.M).group(1).split()
+    paths = [os.path.join(root, "tests", "cases", name + ".json") for name in names]
+    return paths + sorted(glob.glob(os.path.join(root, "tests", "cases", "perf", "*.json")))
+
+
+@pytest.mark.parametrize("path", line_rate_cases(), ids=lambda p: os.path.splitext(os.path.basename(p))[0])
+def test_line_rate_case_loads_channel_in_time(path):
+    # A slot's channel loads while the slot before it streams, in 64 N + 20
+    # cycles, so that slot plus the idle gap ahead of the next must last as long.
+    with open(path) as f:
+        slots = gen.expand_slots(json.load(f))
+    for before, slot in zip(slots, slots[1:]):
+        streamed = before["blocks"] * (before["n"] + before["cp"]) * 15.625 + slot["ant_gap"]
+        assert streamed >= 64 * slot["n"] + 20, (before, slot)
