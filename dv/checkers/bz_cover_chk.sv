@@ -28,6 +28,7 @@ module bz_cover_chk (
     input logic         seq_rt_done,
     input logic         seq_sol_valid,
     input logic         seq_sol_first,
+    input logic         seq_sol_last,
     input logic [  6:0] seq_sol_pt,
     input logic         xf_idft_pop,
     input logic         xf_i_valid,
@@ -41,6 +42,8 @@ module bz_cover_chk (
     input logic         dm_pass_final
 );
 
+  `include "bz_defs.vh"
+
   // Field positions of bz_defs.vh
   localparam int PtHdlLsb = 0;
   localparam int PtNcodeLsb = 2;
@@ -50,10 +53,12 @@ module bz_cover_chk (
   localparam int DescPassLsb = 11;
   localparam int DescMaskLsb = 18;
   localparam int CtxEraseBit = 67;
+  localparam int CtxNcodeLsb = BZ_C_DESC_LSB + BZ_D_NCODE_LSB;
   localparam logic [11:0] AddrDescPush = 12'h020;
   localparam int IdftDepth = 64;
   localparam int QueueDepth = 4;
   localparam int FreezeCycles = 64;
+  localparam int SolverIdleCycles = 8;
 
   // Frame at the IDFT output
   wire [1:0] frame_hdl = xf_i_pt[PtHdlLsb+:2];
@@ -102,6 +107,72 @@ module bz_cover_chk (
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) live_contexts <= 0;
     else live_contexts <= live_contexts + int'(block_taken) - int'(context_freed);
+  end
+
+  // Blocks iterating, from the first subcarrier of pass 1 at the solver to
+  // the last one of the final pass, with the N code of each
+  logic [3:0] block_live;
+  logic [3:0] block_final_issued;
+  logic [1:0] block_ncode[4];
+  wire sol_start = seq_sol_valid && seq_sol_first && !seq_sol_pt[PtEraseBit];
+  wire sol_end = seq_sol_valid && seq_sol_last && !seq_sol_pt[PtEraseBit];
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      block_live <= '0;
+      block_final_issued <= '0;
+      for (int h = 0; h < 4; h++) block_ncode[h] <= '0;
+    end else begin
+      if (sol_start && seq_sol_pt[PtPass1Bit]) begin
+        block_live[sol_hdl] <= 1'b1;
+        block_final_issued[sol_hdl] <= 1'b0;
+        block_ncode[sol_hdl] <= seq_sol_pt[PtNcodeLsb+:2];
+      end
+      if (sol_start && seq_sol_pt[PtFinalBit]) block_final_issued[sol_hdl] <= 1'b1;
+      if (sol_end && seq_sol_pt[PtFinalBit]) block_live[sol_hdl] <= 1'b0;
+    end
+  end
+
+  // N codes of the blocks handed over and waiting for their first pass, in
+  // hand-over order. First passes issue in block order.
+  logic [1:0] waiting_ncode[8];
+  int waiting_count;
+  wire first_pass_issued = seq_sol_valid && seq_sol_first &&
+      (seq_sol_pt[PtPass1Bit] || seq_sol_pt[PtEraseBit]);
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      waiting_count <= 0;
+      for (int i = 0; i < 8; i++) waiting_ncode[i] <= '0;
+    end else begin
+      if (first_pass_issued && waiting_count > 0) begin
+        for (int i = 0; i < 7; i++) waiting_ncode[i] <= waiting_ncode[i+1];
+        if (block_taken) waiting_ncode[waiting_count-1] <= mf_blk_ctx[CtxNcodeLsb+:2];
+        waiting_count <= waiting_count - 1 + int'(block_taken);
+      end else if (block_taken && waiting_count < 8) begin
+        waiting_ncode[waiting_count] <= mf_blk_ctx[CtxNcodeLsb+:2];
+        waiting_count <= waiting_count + 1;
+      end
+    end
+  end
+
+  // An older block of a larger N that has not issued its final pass
+  logic larger_final_pending;
+
+  always_comb begin
+    larger_final_pending = 1'b0;
+    for (int h = 0; h < 4; h++)
+    if (block_live[h] && !block_final_issued[h] && waiting_count > 0 &&
+        block_ncode[h] > waiting_ncode[0])
+      larger_final_pending = 1'b1;
+  end
+
+  int solver_idle;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) solver_idle <= 0;
+    else if (seq_sol_valid) solver_idle <= 0;
+    else if (solver_idle < SolverIdleCycles) solver_idle <= solver_idle + 1;
   end
 
   // Queued descriptors, from an accepted push to the retire of its slot
@@ -208,6 +279,14 @@ module bz_cover_chk (
   c_n_change :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
     frame_start && last_ncode_valid && frame_ncode != last_ncode);
+
+  // Three blocks iterating, and a block of a smaller N waiting behind the
+  // final pass of an older one while the solver idles
+  c_three_iterating :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) $countones(block_live) == 3);
+  c_n_switch_wait :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+    larger_final_pending && solver_idle == SolverIdleCycles);
 
   // Backpressure and buffer limits
   c_llr_stall_final :
