@@ -48,6 +48,10 @@ two to four passes                              ``multipass``, ``weak_user``, ``
                                                 ``throughput``
 full load, no input backpressure, latency       ``throughput`` (``ready`` sink, spread antenna
                                                 blocks, 12,000-cycle latency limit)
+four passes at line rate for N = 64 and 128     ``load_n64``, ``load_n128`` (``measure-perf``)
+slot switches at line rate with blocks in       ``switch_n256_n64``, ``switch_n256_n128``,
+flight                                          ``switch_n64_n256``, ``switch_n128_n256``
+four passes to one at line rate                 ``switch_p4_p1_n64``
 slot switches changing N, modulations, mask     ``slot_switch``, ``mod_n64``, ``err_chn_ahead``
 and passes while blocks iterate
 status registers, gamma and rho per user        every case (read after each block)
@@ -55,6 +59,50 @@ saturation and pivot counters, interrupts       ``mod_n64``, ``pivot_clamp``, ``
 descriptor queue four deep, full                ``throughput``, ``queue_full``
 rejected descriptor pushes                      ``err_desc``, ``queue_full``
 =============================================== ===================================================
+
+Line rate
+---------
+
+A line-rate run paces every antenna block over its symbol time, (N + CP) x
+15.625 cycles (30.72 Msps on the 480 MHz clock), sends the channel estimates
+back to back and drains the LLRs with an always-ready sink. It must meet the
+targets of the requirements at every N with CP = N/8:
+
+* no antenna backpressure after the first antenna beat,
+* every block's last LLR within 12,000 cycles of its last antenna beat,
+* the solver busy at least 85% of the time over 50 blocks with four passes,
+* every LLR, status read and counter equal to the model.
+
+``make measure-perf`` runs ``throughput`` and the cases of
+``dv/tests/cases/perf`` this way, judges every target from the logs and prints
+one row per run. A row fails on a miss, on a crash or failed assertion, and on a
+figure it cannot find in the log. The solver's busy time counts four cycles per
+issued subcarrier, over the span from the first issue to the last, and is only
+shown for the shorter ``rate_`` runs, whose start and end weigh more.
+
+=================== ======== ======== ======== ================================
+Case                N        Passes   Blocks   Purpose
+=================== ======== ======== ======== ================================
+``throughput``      256      4        50       full load as the requirements
+                                               state it
+``load_n64``        64       4        50       full load at N = 64
+``load_n128``       128      4        50       full load at N = 128
+``rate_nN_pP``      N        P        12, 18   the passes that each N sustains
+=================== ======== ======== ======== ================================
+
+The slot switches run in ``make test-top`` with the same pacing and the
+backpressure and latency limits (``TB_LINE_RATE_CASES`` in ``dv/tb/tb.mk``).
+Every user is 256-QAM, so the LLR drain is the heaviest one, and every slot has
+four passes except the one-pass slots of ``switch_p4_p1_n64``. The new slot's
+blocks arrive while the old slot's last blocks still iterate.
+
+A slot's channel loads while the slot before it streams and takes 64 N + 20
+cycles, so that slot, together with any idle time ahead of the next, must last as
+long. This gives at least four blocks per slot at every N with CP = N/8, and
+eight blocks at N = 128 ahead of an N = 256 slot. Even 14 blocks at N = 64
+(15,750 cycles) are short of the 16,404 cycles of an N = 256 channel, so
+``switch_n64_n256`` idles the antenna stream for one N = 64 block period before
+the switch. The model tests check every line-rate case against this rule.
 
 Corner cases
 ------------
@@ -70,6 +118,8 @@ noise_var at its minimum                        ``noise_min``
 singular G, pivot floor                         ``pivot_clamp``, solver unit testbench
 modulation and N change while two blocks        ``slot_switch`` (4 to 1 and 4 to 2 passes)
 iterate
+N change at line rate while the old N's         ``switch_n256_n64``, ``switch_n256_n128``,
+blocks iterate                                  ``switch_n64_n256``, ``switch_n128_n256``
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
@@ -115,6 +165,11 @@ Cover point              Hit when
 ``c_idft_full``          64 subcarriers are issued and not popped from the IDFT
                          input buffer
 ``c_contexts_full``      all four block contexts are live
+``c_three_iterating``    three blocks are between the first subcarrier of pass 1 and
+                         the last subcarrier of the final pass at the solver
+``c_n_switch_wait``      the solver idles for 8 cycles while a block waits for its
+                         first pass and an older block of a larger N has not issued
+                         its final pass
 ``c_queue_full``         four descriptors are queued
 ``c_push_when_full``     a push is rejected while four descriptors are queued
 ``c_ant_stall``          the antenna stream is held back
