@@ -31,7 +31,7 @@ module bz_tb_monitor (
   // antenna stall episodes after the first beat, the first few printed
   localparam int StallEpisodesShown = 20;
   int stall_start = -1;
-  int stall_chn_busy = 0;
+  int stall_chn_held = 0;
   int stall_episodes = 0;
 
   // antenna packets, by {tag, block}
@@ -59,7 +59,7 @@ module bz_tb_monitor (
     ant_stall_running = 0;
     first_ant_cycle = -1;
     stall_start = -1;
-    stall_chn_busy = 0;
+    stall_chn_held = 0;
     stall_episodes = 0;
     ant_in_packet = 0;
     llr_open = 0;
@@ -102,20 +102,20 @@ module bz_tb_monitor (
         ant_stall_running++;
         if (stall_start < 0) begin
           stall_start = cycle;
-          stall_chn_busy = 0;
+          stall_chn_held = 0;
         end
-        if (chn_tvalid) stall_chn_busy++;
+        if (chn_tvalid && !chn_tready) stall_chn_held++;
       end
     end else if (stall_start >= 0) begin
       stall_episodes++;
       if (stall_episodes <= StallEpisodesShown)
         $display(
-            "[meas] antenna held back %0d cycles from cycle %0d in tag %0d blk %0d, channel valid in %0d",
+            "[meas] antenna held back %0d cycles from cycle %0d in tag %0d blk %0d, channel held in %0d",
             cycle - stall_start,
             stall_start,
             (ant_in_packet ? ant_key : ant_tuser) >> 4,
             (ant_in_packet ? ant_key : ant_tuser) & 4'hF,
-            stall_chn_busy
+            stall_chn_held
         );
       stall_start = -1;
     end
