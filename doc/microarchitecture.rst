@@ -101,7 +101,8 @@ mf_h_rd_addr                  11     word k*8+g
 chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
                                      antenna a at [24a+23:24a] as {Q12, I12}
 mf_gexp_rd_en                 1      exponent read
-mf_gexp_rd_buf, mf_gexp_rd_addr 2, 8
+mf_gexp_rd_buf                2      exponent buffer
+mf_gexp_rd_addr               8      exponent address
 chan_gexp_rd_data             4      next cycle
 mf_plane_release              1      pulse: last block of a slot left the MF
 mf_plane_release_idx          1
@@ -134,6 +135,54 @@ mf_blk_valid                  1      pulse: a block is complete (or erased)
 mf_blk_ctx                    71     block context (BZ_C_* fields)
 mf_blk_zbuf                   2      its z buffer (don't care when erased)
 ============================= ====== ==============================================
+
+Radio-unit combiner
+-------------------
+
+In the distributed build ``bz_comb`` takes the place of the channel unit's
+front end and of the matched filter. Each radio unit has a lane
+(``bz_comb_lane``) with a 32-beat skew FIFO and a head register behind it. The
+lane compares the header at its head with two cursors, the loader's slot for G
+frames and the ingress slot and block for z frames, and reports whether it
+shows the awaited frame (hit), a later one (past), or one to discard by
+itself. A frame is awaited from the first cycle in which a lane shows it or a
+later one, or in which at most one unit is not marked absent. The alignment
+then waits, popping all four lanes in lockstep once they all show the frame,
+or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
+a later frame or is absent. The timer starts under the rules of the interface
+specification. Its hold during a discard looks at each lane's discard flag,
+and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
+and payload-gap counters are compared on their next values, so the expiry
+decision starts from flops.
+
+The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
+stages:
+
+===== ============================================================================
+Stage Work
+===== ============================================================================
+1     the beat of the four units and each unit's previous beat
+2     the up to four fields that end in this beat, cut from the two beats, and
+      at the first beat of a subcarrier ``E(k)`` and the four shifts
+      ``E(k) - e_r(k)``
+3     each value doubled and shifted right, z reads its subcarrier's G exponent
+4     round half up
+5     sum of the four units, 20 bits
+6     G: sum times ``2^E(k)``, saturated to 33 bits. z: shifted by
+      ``s + 1 - E(k)``, saturated when shifted left
+7     every value is stored at its place in the subcarrier, z rounded and
+      saturated to 18 bits
+===== ============================================================================
+
+A field spans at most two beats, so the G diagonals (17 bits), the G
+off-diagonal parts and the z parts (18 bits) are cut from the current and
+previous beat by a multiplexer on the beat index. A subcarrier's 64 G values
+leave stage 7 together with its index, and ``bz_chan_norm`` takes them at 33
+bits (``NORM_ACC_W``). Its 16 z values are written as one z buffer word. The
+saturation loses nothing, because at ``s = 15`` any entry of 2^32 or more
+already gives a saturated mantissa. G sums leave seven cycles after the
+subcarrier's last beat, and the loader reports the slot once the last
+subcarrier has been written.
 
 Pass pipeline
 -------------
@@ -193,7 +242,10 @@ xf_i_first, xf_i_last         1, 1   first and last cycle of the frame
 ============================= ====== ==============================================
 
 Demapper output to the DFT, same layout, non-final passes only. The DFT never
-refuses a sample.
+refuses a sample. Every sample reaches the DFT a fixed number of demapper
+pipeline cycles after the IDFT handed it over, and the IDFT stops whenever
+that pipeline stops, so two samples reach the DFT at least as many cycles
+apart as the IDFT's enabled cycles between them.
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
@@ -219,12 +271,44 @@ xf_xb_last                    1      last subcarrier of the frame
 ============================= ====== ==============================================
 
 A frame's outputs drain at full rate after its last input whether or not
-another frame follows. The next frame may start at any time. Only a change of N
-inserts a drain gap: a frame of another N waits at the IDFT input until the
-IDFT is empty and every non-final frame has been written back by the DFT. This
-costs about one round trip, and it relies on every non-final pass sending
-exactly one frame into the DFT. An erased block's single pass is its final
-pass.
+another frame follows. The next frame of the same N may start at any time.
+The IDFT output and the DFT write-back take the frame length from each
+sample's pass tag.
+
+Each butterfly stage and each scale and twiddle stage keeps its own N code,
+and takes the code of the stage before it in any cycle in which it holds no
+sample. A change of N therefore follows the last frame of the old N down the
+pipe, one stage at a time, and no stage ever holds two frames of different N.
+The first DFT stage takes the code of a frame's first sample as the sample
+enters the DFT input register. At the IDFT input the new code is set as soon
+as the previous frame is in, and the first sample of the new frame enters 16
+cycles later, once the code has reached the stages that the new N bypasses.
+
+A frame of a larger N never catches up with the frame ahead of it, but a
+frame of a smaller N does, because its stages are shorter. It may enter the
+IDFT only once the previous frame is far enough ahead. The DFT cannot hold
+back its input, so the IDFT input also spaces a non-final frame from the last
+non-final frame before it, by the DFT's own spacing plus the difference of
+the two IDFT latencies. This is skipped when no non-final frame is in flight.
+Spacings are counted in enabled cycles from the last input of the earlier
+frame to the first input of the later one:
+
+============== ============ ==========================
+Change of N    IDFT         DFT, seen at the IDFT input
+============== ============ ==========================
+256 to 64      909          1,556
+256 to 128     774          1,031
+128 to 64      395          529
+to a larger N  17           none
+============== ============ ==========================
+
+For example, a final pass at N = 256 followed by pass 1 at N = 64 enters 909
+cycles after the last input of the final pass. Waiting for both directions to
+drain instead took about one round trip. The figures follow from the stage
+latencies. With any of them one cycle shorter, the back-to-back runs of
+``make test-xform`` fail a stage assertion. The spacing relies on every
+non-final pass sending exactly one frame into the DFT. An erased block's
+single pass is its final pass.
 
 Demapper and sequencer
 ----------------------
@@ -247,8 +331,11 @@ The demapper holds the first sample of a frame until ``seq_ctx_rdy`` of its
 handle is high.
 
 sbar buffers have two banks of four-sample words. Bank ``b`` word ``n`` holds
-users ``b, b+2, b+4, b+6`` at time ``n``. A bank sees at most one access per
-cycle.
+users ``b, b+2, b+4, b+6`` at time ``n``. The demapper reads bank 0 when it
+takes the sample with ``c = 0`` and bank 1 in the next cycle, and writes a bank
+back only in a cycle in which that bank is not read. A read and a write in the
+same cycle therefore always go to different banks, whatever their handles. The
+sequencer relies on this when two blocks share a physical bank (below).
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
@@ -271,18 +358,84 @@ Sequencer
 ---------
 
 The sequencer gives each new block a context from a ring of four and issues
-passes. Pass 1 of a block needs a free iteration slot (X or Y, each with its
-xbar buffer) and a free sbar buffer. A later pass issues when the block's
-scalars are computed and the DFT has written at least one subcarrier more than
-the solver has read, and it stays behind the DFT's write pointer. A final pass
-issues only after every older block's final pass. The solver-side state (z
-buffer, iteration slot) is freed when the final pass leaves the solver. The
-context and sbar buffer are freed at ``dm_pass_done`` of the final pass, and a
-slot retires when its last block is freed.
+passes. Pass 1 of a block needs a free iteration slot (an xbar buffer part)
+and a free sbar buffer part at the block's N. A later pass issues when the
+block's scalars are computed and the DFT has written at least one subcarrier
+more than the solver has read for that block, and it stays behind the DFT's
+write count. A final pass issues only after every older block's final pass.
+The solver-side state (z buffer, iteration slot) is freed when the final pass
+leaves the solver. The context and sbar buffer part are freed at
+``dm_pass_done`` of the final pass, and a slot retires when its last block is
+freed.
+
+The two xbar and three sbar buffers are 256 words deep. At N = 256 each holds
+one block. At a smaller N we split a physical buffer into 256/N parts by its
+upper address bits, so a part is addressed as ``{part, k}`` at N = 64 and
+``{part[0], k}`` at N = 128. A physical buffer remembers the N it was split at
+while any part of it is taken, and a block of another N cannot take a part of
+it until all its parts are free. A new block takes a part of a buffer already
+split at its N before it takes a whole buffer, which keeps whole buffers free
+for a change of N. The ring of four contexts bounds the blocks in flight,
+typically three iterating and one whose final pass is in the transforms and
+the demapper.
+
+============ ============== ============= ==================================
+N            Iteration      sbar buffer   Blocks that can iterate at once
+             slots          parts
+============ ============== ============= ==================================
+64           8              12            four (bounded by the contexts)
+128          4              6             four (bounded by the contexts)
+256          2              3             two
+============ ============== ============= ==================================
+
+Two blocks can own parts of one physical buffer while their frames follow
+each other through the transforms. The xbar buffers use the two-port wrapper
+``bz_ram_dp``, so the DFT's write for one block and the solver's read for
+another never compete for a port. The sbar banks are one-port RAMs, and a
+read and a write of one bank never meet because of the demapper's bank rule
+above. The sequencer checker asserts both the bank rule and that no one-port
+bank sees two accesses in a cycle.
+
+Every change of N costs time in the transforms (see Pass pipeline), and
+oldest-first issue would alternate N on every pass while blocks of both sizes
+iterate. After a switch to a smaller N we therefore issue no pass of a block
+while an older block of a larger N has yet to issue the pass before its final
+one. The new blocks then fill the solver's wait for those final passes, which
+costs two changes of N, and start in one run after them. Waiting for the final
+passes themselves would save one change but leave the solver idle for a whole
+round trip at the larger N. With the transforms changing N stage by stage, a
+line-rate switch from two N = 256 slots to N = 128 slots (four passes,
+256-QAM) gave a worst latency of 11,510 cycles with this rule, against 12,747
+cycles and 1,103 cycles of LLR FIFO stalls when the new blocks waited for the
+final passes, because three N = 128 final passes then ran back to back. The
+figures are from ``make measure-perf`` on the RTL. A switch to a larger N
+needs no such rule,
+because a block of the larger N takes longer to arrive than the smaller blocks
+ahead of it take to finish.
 
 The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
 ``sol_t_sum`` and the pass's own ``rho``.
+
+The scalar unit ``bz_seq_scal`` has one lane per user (``bz_seq_scal_lane``),
+each with its own ``bz_recip``, and the eight lanes run in step. We form
+``Q = 2^16 - rnd(rho^2, 16)`` when ``dm_rho`` arrives and keep it per context,
+so nothing of ``B`` waits for ``rho`` once the solver's sums are in. In the
+cycle of ``sol_t_valid`` each lane rounds ``T`` into ``Gm`` and ``Gc``. The
+next cycle multiplies ``Q`` by ``Gc`` and normalizes ``Gm``, and the reciprocal
+then takes ``norm(Gm)`` and ``norm(Q Gc)`` in two consecutive cycles. Each
+result gets one product behind it, by ``sqrt 2`` for ``IG`` and by ``Gm`` for
+``B``. The product of ``B`` with ``BCONST`` shares its stage with the
+normalization and the clamp and writes the context register directly. Every
+product of 17 by 17 bits is the only multiplier in its stage.
+
+The done pulse comes with the write of ``B``, so the context reads ready 10
+cycles after ``sol_t_valid``. ``Lu`` uses
+the same reciprocals in any cycle that ``IG`` and ``B`` leave free. It waits at
+most two cycles, and the next pass's loading is in place 14 to 16 cycles after
+``dm_rho_valid``. A lane keeps a job's operands in registers between its stages
+because sums, and likewise rho values, arrive at least a pass apart. The bound
+checker asserts that spacing and the fixed turnaround.
 
 Latencies and buffers
 ---------------------
@@ -294,26 +447,46 @@ trip of a pass stays within the 2,452 cycles that full load allows.
 Path                           Budget     As built
 ============================== ========== ==========
 Solver, input to last e        160        143
-IDFT beyond its last input     35         32
+IDFT beyond its last input     35         35
 Demapper                       20         20
-DFT beyond its last input      35         31
-Scalars after the solver sum   10         36
+DFT beyond its last input      35         34
+Scalars after the solver sum   10         10
 ============================== ========== ==========
 
-The scalar path exceeds its budget because it runs eight users through one
-reciprocal. Most of it overlaps the IDFT latency, and a frame whose scalars are
-late waits at the demapper input. The full-load run keeps its input and solver
-targets with it.
+The scalars of a pass are ready well before the IDFT's first output of the
+pass, which needs the pass's last correction, so a frame does not wait for
+them at the demapper input.
+
+A block needs about ``8 N + 260`` cycles between the starts of two of its
+passes, so its four passes span ``3 (8 N + 260) + 4 N`` cycles. Dividing that
+by the block period at line rate gives the blocks that must iterate at once.
+The iteration slots cover it at every N, with a block to spare at N = 64 and
+128.
+
+====== ============== ========= ============ ============== ===============
+N      Block period   Pass      Round trip   Four passes    Blocks needed
+       (CP = N/8)                            span           at once
+====== ============== ========= ============ ============== ===============
+64     1,125          256       772          2,572          3
+128    2,250          512       1,284        4,364          2
+256    4,500          1,024     2,308        7,948          2
+====== ============== ========= ============ ============== ===============
 
 ============================== ===================================================
 Buffer                         Size
 ============================== ===================================================
+z buffers                      4 x 256 words, one-port, one per block from the MF
+                               to its final pass
+xbar buffers                   2 x 256 words, two-port, split into 256/N parts
+sbar buffers                   3 x 2 banks x 256 words, one-port, split into
+                               256/N parts
+Block contexts                 4
 LLR FIFO                       1,280 beats, in 320 words of four beats. A final
                                pass at N = 256 and 256-QAM reserves up to 1,042.
 IDFT input buffer              64 subcarriers
 Antenna input buffer           16 beats
-Radio-unit skew FIFOs          32 beats each, enough for the combiner's slot
-                               turnaround at line rate
+Radio-unit skew FIFOs          32 beats and a head register each, enough for
+                               the combiner's slot turnaround at line rate
 ============================== ===================================================
 
 Top level

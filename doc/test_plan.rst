@@ -5,7 +5,8 @@ The detector is checked against the transaction-level model at three levels.
 The model's own tests hold its integer operators equal to the vector path and
 pass 1 equal to MMSE. The solver and the transform engine, the two hardest
 units, have testbenches of their own with vectors from scipy.linalg and
-numpy.fft. Everything else is tested at the ports of the two builds, where the
+numpy.fft, and so does the sequencer's scalar unit, with vectors from the
+model. Everything else is tested at the ports of the two builds, where the
 model gives the expected LLRs, gamma, rho and counters of every case. The SVA
 checkers of ``dv/checkers`` are bound in every run, and any failed assertion
 fails the run.
@@ -17,11 +18,18 @@ Testbenches
 Testbench           Target                 Checks
 =================== ====================== ===============================================
 model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H error
-                                           bound, rho range, case generation
+                                           bound, rho range, radio-unit frames and
+                                           combiner, case generation
 ``dv/unit/solver``  ``make test-solver``   solver and reciprocal against scipy.linalg
-                                           and the model, pivot floor
+                                           and the model, pivot floor, the RTL's D
+                                           and L of every column against the model
+                                           and within the LDL^H error bound
+``dv/unit/scal``    ``make test-scal``     per-pass scalars against the model, with rho
+                                           and sums of other handles in the same cycles
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
-                                           numpy.fft and the scaling schedule
+                                           numpy.fft and the scaling schedule, frames
+                                           of different N back to back at the least
+                                           spacing
 ``bz_tb``           ``make test-top``      central build, every case not named ``dist_``
 ``bz_tbd``          ``make test-dist``     distributed build, the ``dist_`` cases
 =================== ====================== ===============================================
@@ -47,7 +55,10 @@ per-user modulations and partial masks          ``mixed``, ``mod_n256``
 two to four passes                              ``multipass``, ``weak_user``, ``mask_zero``,
                                                 ``throughput``
 full load, no input backpressure, latency       ``throughput`` (``ready`` sink, spread antenna
-                                                blocks, 12,000-cycle latency limit)
+                                                blocks, 12,000-cycle latency limit), and
+                                                ``dist_paced`` of ``make measure-perf-dist``
+                                                (radio units paced at the block period, slots
+                                                of 4, 5 and 14 blocks)
 four passes at line rate for N = 64 and 128     ``load_n64``, ``load_n128`` (``measure-perf``)
 slot switches at line rate with blocks in       ``switch_n256_n64``, ``switch_n256_n128``,
 flight                                          ``switch_n64_n256``, ``switch_n128_n256``
@@ -118,11 +129,19 @@ noise_var at its minimum                        ``noise_min``
 singular G, pivot floor                         ``pivot_clamp``, solver unit testbench
 modulation and N change while two blocks        ``slot_switch`` (4 to 1 and 4 to 2 passes)
 iterate
-N change at line rate while the old N's         ``switch_n256_n64``, ``switch_n256_n128``,
-blocks iterate                                  ``switch_n64_n256``, ``switch_n128_n256``
+N change at line rate with blocks in flight     ``switch_n256_n64``, ``switch_n256_n128``,
+                                                ``switch_n64_n256``, ``switch_n128_n256``
+three blocks iterating in parts of split        ``rate_n64_p4``, ``rate_n128_p4`` of
+buffers, two parts of one sbar bank read and    ``make measure-perf``, with the sequencer
+written in one cycle                            checker's buffer map and one-port assertions
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
+every unit missing the first frame while one    ``dist_skip_first``
+unit has sent nothing since reset
+partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
+subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
+differing between units
 radio unit stopping inside a frame              ``dist_stall``
 late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``,
                                                 ``dist_near_late``
@@ -238,8 +257,8 @@ Point                          Not exercised
                                a z buffer or context queue room
 ``bz_mf.v:245``                a block skipped by a tag ahead while the context
                                queue is full
-``bz_seq.v:514``               a DFT write to an iteration slot in the cycle
-                               that its reading pass issues its last subcarrier
+``bz_seq.v:598``               a DFT write for a block in the cycle that its
+                               reading pass issues its last subcarrier
 ``bz_demap_dim.v:296``         an active user whose B mantissa is zero
 ``bz_sol_func.vh:21``          the upper clamp of the 17-bit squared-magnitude
                                sum

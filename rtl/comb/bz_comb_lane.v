@@ -18,7 +18,6 @@ module bz_comb_lane (
     lane_in_nblk,
     lane_pop,
     lane_drop,
-    lane_exp,
     lane_g_hit,
     lane_g_past,
     lane_z_hit,
@@ -27,7 +26,8 @@ module bz_comb_lane (
     lane_pay_valid,
     lane_data,
     lane_last,
-    lane_bad
+    lane_bad,
+    lane_discarding
 );
 
   `include "bz_defs.vh"
@@ -47,7 +47,6 @@ module bz_comb_lane (
   input wire [BZ_BLK_W-1:0] lane_in_nblk;
   input wire lane_pop;
   input wire lane_drop;
-  output wire [BZ_RU_EXP_W-1:0] lane_exp;
   output wire lane_g_hit;
   output wire lane_g_past;
   output wire lane_z_hit;
@@ -57,12 +56,14 @@ module bz_comb_lane (
   output wire [BZ_RU_W-1:0] lane_data;
   output wire lane_last;
   output wire lane_bad;
+  output wire lane_discarding;
 
   // Skew FIFO
   wire lane_fifo_in_ready;
   wire lane_fifo_out_valid;
   wire [COMB_BEAT_W-1:0] lane_fifo_out_data;
-  wire lane_fifo_pop;
+  wire lane_head_pop;
+  wire lane_fifo_read;
 
   // verilator lint_off UNUSEDSIGNAL
   // Valid and ready tell all the lane needs of the FIFO
@@ -82,26 +83,47 @@ module bz_comb_lane (
       .fifo_in_ready(lane_fifo_in_ready),
       .fifo_in_data({s_tlast, s_tdata}),
       .fifo_out_valid(lane_fifo_out_valid),
-      .fifo_out_ready(lane_fifo_pop),
+      .fifo_out_ready(lane_fifo_read),
       .fifo_out_data(lane_fifo_out_data),
       .fifo_level(lane_fifo_level)
   );
 
-  assign lane_data = lane_fifo_out_data[BZ_RU_W-1:0];
-  assign lane_last = lane_fifo_out_data[COMB_BEAT_W-1];
+  // Head register. The header checks and the lockstep decision start from
+  // flops here rather than behind the FIFO's read multiplexer, which kept the
+  // block-context write from closing at 480 MHz.
+  reg lane_head_valid_q;
+  reg [COMB_BEAT_W-1:0] lane_head_q;
+
+  assign lane_fifo_read = lane_fifo_out_valid && (!lane_head_valid_q || lane_head_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_head_valid_q <= 1'b0;
+    end else if (!lane_head_valid_q || lane_head_pop) begin
+      lane_head_valid_q <= lane_fifo_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_fifo_read) begin
+      lane_head_q <= lane_fifo_out_data;
+    end
+  end
+
+  assign lane_data = lane_head_q[BZ_RU_W-1:0];
+  assign lane_last = lane_head_q[COMB_BEAT_W-1];
 
   // Frame position
   reg  lane_in_frame_q;
   reg  lane_discard_q;
 
-  wire lane_hdr = lane_fifo_out_valid && !lane_in_frame_q && !lane_discard_q;
-  assign lane_pay_valid = lane_fifo_out_valid && lane_in_frame_q && !lane_discard_q;
+  wire lane_hdr = lane_head_valid_q && !lane_in_frame_q && !lane_discard_q;
+  assign lane_pay_valid = lane_head_valid_q && lane_in_frame_q && !lane_discard_q;
 
   // Header fields
   wire [COMB_KIND_W-1:0] lane_kind = lane_data[COMB_KIND_W-1:0];
   wire [BZ_TAG_W-1:0] lane_tag = lane_data[BZ_RU_TAG_LSB+:BZ_TAG_W];
   wire [BZ_BLK_W-1:0] lane_blk = lane_data[BZ_RU_BLK_LSB+:BZ_BLK_W];
-  assign lane_exp = lane_data[BZ_RU_EXP_LSB+:BZ_RU_EXP_W];
 
   wire lane_kind_g = (lane_kind == BZ_RU_KIND_G);
   wire lane_kind_z = (lane_kind == BZ_RU_KIND_Z);
@@ -142,16 +164,17 @@ module bz_comb_lane (
 
   // A drop that meets the popped TLAST has nothing left to discard
   wire lane_drop_set = (lane_drop && !(lane_pop && lane_last)) || lane_self_drop;
-  wire lane_discard_pop = lane_discard_q && lane_fifo_out_valid;
+  wire lane_discard_pop = lane_discard_q && lane_head_valid_q;
 
-  assign lane_fifo_pop = lane_pop || lane_discard_pop;
+  assign lane_head_pop = lane_pop || lane_discard_pop;
+  assign lane_discarding = lane_discard_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_in_frame_q <= 1'b0;
       lane_discard_q  <= 1'b0;
     end else begin
-      if (lane_fifo_pop) begin
+      if (lane_head_pop) begin
         lane_in_frame_q <= !lane_last;
       end
       if (lane_discard_pop && lane_last) begin
