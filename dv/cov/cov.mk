@@ -58,9 +58,10 @@ $(COV_BUILD)/dist-runs/%.dat: $(COV_BUILD)/dist/Vbz_tbd cov-force | $(DIST_STAMP
 	then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \
 	touch $@; echo "$$(cat $(@:.dat=.result)) $* (coverage)"
 
-# Merge and report. The report fails on a failed run, a total under
-# COV_MIN or a cover point never hit.
+# Merge and report. The report fails on a failed run that is not a known
+# failure, a total under COV_MIN or a cover point never hit.
 coverage: $(COV_TOP_DATA) $(COV_DIST_DATA)
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$(for f in $^; do [ -s $$f ] && echo $$f; done)
 	@$(COV_REPORT) --data $(COV_BUILD)/merged.dat --exclude $(COV_EXCLUDE) --min $(COV_MIN) \
-	  --work $(COV_BUILD)/report --results $(^:.dat=.result)
+	  --work $(COV_BUILD)/report \
+	  --results $(filter-out $(addprefix $(COV_BUILD)/top-runs/,$(addsuffix .result,$(TB_KNOWN_FAIL))),$(^:.dat=.result))

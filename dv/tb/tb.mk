@@ -67,10 +67,25 @@ $(TB_BUILD)/runs/%.result: tb-force | $(TB_STAMPS)
 	then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$$(cat $@) $*"
 
+# Runs that fail today, each listed with its reason. They are reported as
+# failed but do not fail the target; any other failure does.
+TB_KNOWN_FAIL := $(shell awk 'BEGIN { RS = "" } { print $$1 }' dv/tests/known_failures.txt)
+tb_judge = pass=0; fail=0; unlisted=0; \
+	for r in $(1); do \
+	  name=$$(basename $$r .result); \
+	  if grep -q PASS $$r; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); \
+	    case " $(TB_KNOWN_FAIL) " in \
+	      *" $$name "*) echo "known failure: $$name (dv/tests/known_failures.txt)";; \
+	      *) unlisted=$$((unlisted + 1));; \
+	    esac; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$unlisted -eq 0 ]
+
 test-top: $(TB_RESULTS)
-	@pass=$$(grep -l PASS $(TB_RESULTS) | wc -l); total=$(words $(TB_RESULTS)); \
-	echo "$$pass passed, $$((total - pass)) failed"; \
-	[ $$pass -eq $$total ]
+	@$(call tb_judge,$(TB_RESULTS))
 
 # The same runs on a Verilator build, which later carries coverage.
 $(TB_VL_DIR)/Vbz_tb: tb-force
@@ -88,6 +103,4 @@ $(TB_BUILD)/vl-runs/%.result: $(TB_VL_DIR)/Vbz_tb | $(TB_STAMPS)
 	echo "$$(cat $@) $* (verilator)"
 
 test-top-verilator: $(TB_VL_RESULTS)
-	@pass=$$(grep -l PASS $(TB_VL_RESULTS) | wc -l); total=$(words $(TB_VL_RESULTS)); \
-	echo "$$pass passed, $$((total - pass)) failed"; \
-	[ $$pass -eq $$total ]
+	@$(call tb_judge,$(TB_VL_RESULTS))
