@@ -53,3 +53,25 @@ synth-unit:
 	$(SYNTH_RUN) > $(SYN_UNIT_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_UNIT_DIR)/synth.log; exit 1; }
 	cat $(SYN_UNIT_DIR)/results.rpt
 	$(SYNTH_CHECK) $(SYN_UNIT_DIR) --log $(SYN_UNIT_DIR)/synth.log --name $(SYN_UNIT_TOP)
+
+# The constraints as the layout's timer reads them, on the synthesized
+# netlist. Any warning or error while reading them fails.
+STA ?= sta
+SDC_CHECK_TOP ?= $(SYN_TOP)
+SDC_CHECK_NETLIST ?= $(SYN_NETLIST)
+SDC_CHECK_LOG = $(dir $(SDC_CHECK_NETLIST))sdc_check.log
+
+.PHONY: sdc-check
+
+sdc-check: $(SDC_CHECK_NETLIST)
+	SDC_CHECK_LIBS="$(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)" \
+	SDC_CHECK_NETLIST=$(SDC_CHECK_NETLIST) \
+	SDC_CHECK_TOP=$(SDC_CHECK_TOP) \
+	SDC_CHECK_SDC=$(SYN_SDC) \
+	$(STA) -no_init -no_splash -exit syn/sdc_check.tcl > $(SDC_CHECK_LOG) 2>&1
+	awk '/^sdc read begin$$/ { on = 1; next } \
+		/^sdc read end$$/ { on = 0; done = 1 } \
+		on && /Warning|Error/ { bad = 1; print } \
+		END { exit !(done && !bad) }' $(SDC_CHECK_LOG)
+	grep -A1 "unconstrained endpoint" $(SDC_CHECK_LOG) || true
+	@echo "constraints read cleanly: $(SYN_SDC) on $(SDC_CHECK_TOP)"
