@@ -32,13 +32,24 @@ bz_ram_sp           one-port RAM, one access per cycle, read data one cycle late
 bz_ram_dp           one write port and one read port (register file macros)
 bz_fifo             flop FIFO with valid/ready on both sides
 bz_recip            pipelined F18 reciprocal of the design specification
+bz_mul              signed product in a stage of its own, behind operand registers
+                    of its own
 =================== ===============================================================
 
 ``bz_recip`` has ports ``clk``, ``rst_n``, ``rcp_in_valid``, ``rcp_in_m[16:0]``,
 ``rcp_in_e[7:0]``, ``rcp_out_valid``, ``rcp_out_m[16:0]``, ``rcp_out_e[7:0]``,
 takes one operand per cycle and has a fixed latency ``BZ_RECIP_LAT`` (in
 ``bz_recip``'s own header ``rtl/common/bz_recip.vh``). The solver and the
-sequencer both use it.
+sequencer both use it. Its parameter ``COPIES`` (1 by default) widens
+``rcp_out_m`` to that many copies of the mantissa, each from a register of its
+own, for a result that feeds many multipliers. The LDL column gives each of its
+scaling products a copy.
+
+``bz_mul`` takes its operands into registers of its own and registers their
+product in the next cycle, two cycles from input to output. An operand that
+several products share is therefore held once per product. The keep on these registers stops synthesis from joining them back
+into one register of wide fan-out. The solver's complex multipliers are built
+from it.
 
 Descriptor queue and cursors
 ----------------------------

@@ -2,6 +2,8 @@
 // renormalized. One operand per cycle, BZ_RECIP_LAT cycles from in to out,
 // and the outputs hold between results.
 // The table lookup works on the input port, so rcp_in_m must come from a flop.
+// COPIES registers of the mantissa drive rcp_out_m side by side, one for
+// each group of readers, so that no bit of it drives many multipliers.
 module bz_recip (
     clk,
     rst_n,
@@ -12,6 +14,8 @@ module bz_recip (
     rcp_out_m,
     rcp_out_e
 );
+  parameter integer COPIES = 1;
+
   `include "bz_defs.vh"
   `include "bz_recip.vh"
 
@@ -25,7 +29,7 @@ module bz_recip (
   input wire [BZ_FM_W-1:0] rcp_in_m;
   input wire [BZ_FE_W-1:0] rcp_in_e;
   output wire rcp_out_valid;
-  output wire [BZ_FM_W-1:0] rcp_out_m;
+  output wire [COPIES*BZ_FM_W-1:0] rcp_out_m;
   output wire [BZ_FE_W-1:0] rcp_out_e;
 
   reg [BZ_RECIP_LAT-1:0] rcp_valid_q;
@@ -54,7 +58,8 @@ module bz_recip (
   reg [BZ_FE_W-1:0] rcp_nem1_s4;
 
   wire [CORR_W-1:0] rcp_y1;
-  reg [BZ_FM_W-1:0] rcp_m_s5;
+  reg [BZ_FM_W-1:0] rcp_m_next;
+  reg [BZ_FE_W-1:0] rcp_e_next;
   reg [BZ_FE_W-1:0] rcp_e_s5;
 
   bz_recip_table u_table (
@@ -105,25 +110,43 @@ module bz_recip (
   // renormalization, the low end only for a.m = 2^17 - 1.
   assign rcp_y1 = rcp_y1_s4[PROD_W-1:BZ_FM_W-1];
 
-  // The result holds until the next one
-  always @(posedge clk) begin
-    if (!rcp_valid_q[BZ_RECIP_LAT-2]) begin
-      rcp_m_s5 <= rcp_m_s5;
-      rcp_e_s5 <= rcp_e_s5;
-    end else if (rcp_y1[CORR_W-1]) begin
-      rcp_m_s5 <= rcp_y1[CORR_W-1:1];
-      rcp_e_s5 <= rcp_ne1_s4;
+  always @(*) begin
+    if (rcp_y1[CORR_W-1]) begin
+      rcp_m_next = rcp_y1[CORR_W-1:1];
+      rcp_e_next = rcp_ne1_s4;
     end else if (rcp_y1[BZ_FM_W-1]) begin
-      rcp_m_s5 <= rcp_y1[BZ_FM_W-1:0];
-      rcp_e_s5 <= rcp_ne_s4;
+      rcp_m_next = rcp_y1[BZ_FM_W-1:0];
+      rcp_e_next = rcp_ne_s4;
     end else begin
-      rcp_m_s5 <= {rcp_y1[BZ_FM_W-2:0], 1'b0};
-      rcp_e_s5 <= rcp_nem1_s4;
+      rcp_m_next = {rcp_y1[BZ_FM_W-2:0], 1'b0};
+      rcp_e_next = rcp_nem1_s4;
     end
   end
 
+  // The result holds until the next one
+  always @(posedge clk) begin
+    if (rcp_valid_q[BZ_RECIP_LAT-2]) begin
+      rcp_e_s5 <= rcp_e_next;
+    end
+  end
+
+  genvar copy;
+
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg [BZ_FM_W-1:0] rcp_m_s5;
+
+      always @(posedge clk) begin
+        if (rcp_valid_q[BZ_RECIP_LAT-2]) begin
+          rcp_m_s5 <= rcp_m_next;
+        end
+      end
+
+      assign rcp_out_m[copy*BZ_FM_W+:BZ_FM_W] = rcp_m_s5;
+    end
+  endgenerate
+
   assign rcp_out_valid = rcp_valid_q[BZ_RECIP_LAT-1];
-  assign rcp_out_m = rcp_m_s5;
   assign rcp_out_e = rcp_e_s5;
 
 endmodule

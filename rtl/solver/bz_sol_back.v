@@ -141,15 +141,15 @@ module bz_sol_back (
           bk_e_rnd[m*BZ_CPLX_W+:BZ_CPLX_W], bk_lrow[(m*(m-1)/2+i)*BZ_CPLX_W+:BZ_CPLX_W]
         };
         wire [2*BZ_CPLX_W-1:0] opnd_b;
-        reg [2*BZ_CPLX_W-1:0] opnd_q;
-        wire signed [MW-1:0] l_re = opnd_q[MW-1:0];
-        wire signed [MW-1:0] l_im = opnd_q[2*MW-1:MW];
-        wire signed [MW-1:0] e_re = opnd_q[3*MW-1:2*MW];
-        wire signed [MW-1:0] e_im = opnd_q[4*MW-1:3*MW];
-        reg signed [PW-1:0] rr_q;
-        reg signed [PW-1:0] ii_q;
-        reg signed [PW-1:0] ri_q;
-        reg signed [PW-1:0] ir_q;
+        wire [2*BZ_CPLX_W-1:0] opnd_sel;
+        wire signed [MW-1:0] l_re = opnd_sel[MW-1:0];
+        wire signed [MW-1:0] l_im = opnd_sel[2*MW-1:MW];
+        wire signed [MW-1:0] e_re = opnd_sel[3*MW-1:2*MW];
+        wire signed [MW-1:0] e_im = opnd_sel[4*MW-1:3*MW];
+        wire signed [PW-1:0] rr_q;
+        wire signed [PW-1:0] ii_q;
+        wire signed [PW-1:0] ri_q;
+        wire signed [PW-1:0] ir_q;
 
         if (i < m - 1) begin : g_both
           assign opnd_b = {
@@ -159,16 +159,43 @@ module bz_sol_back (
           assign opnd_b = {2 * BZ_CPLX_W{1'b0}};
         end
 
-        always @(posedge clk) begin
-          opnd_q <= bk_vld[SEL_STAGE] ? opnd_a : opnd_b;
-        end
+        assign opnd_sel = bk_vld[SEL_STAGE] ? opnd_a : opnd_b;
 
-        always @(posedge clk) begin
-          rr_q <= l_re * e_re;
-          ii_q <= l_im * e_im;
-          ri_q <= l_re * e_im;
-          ir_q <= l_im * e_re;
-        end
+        bz_mul u_rr (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(l_re),
+            .mul_b(e_re),
+            .mul_step(1'b1),
+            .mul_p(rr_q)
+        );
+
+        bz_mul u_ii (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(l_im),
+            .mul_b(e_im),
+            .mul_step(1'b1),
+            .mul_p(ii_q)
+        );
+
+        bz_mul u_ri (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(l_re),
+            .mul_b(e_im),
+            .mul_step(1'b1),
+            .mul_p(ri_q)
+        );
+
+        bz_mul u_ir (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(l_im),
+            .mul_b(e_re),
+            .mul_step(1'b1),
+            .mul_p(ir_q)
+        );
 
         assign bk_prod[(m*BZ_NUSR+i)*4*PW+:4*PW] = {ir_q, ri_q, ii_q, rr_q};
         if (i < m - 1) begin : g_share

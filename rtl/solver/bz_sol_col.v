@@ -142,10 +142,12 @@ module bz_sol_col (
   end
 
   // Reciprocal of the pivot
-  wire [BZ_FM_W-1:0] col_ym_s7;
+  wire [NSC*BZ_FM_W-1:0] col_ym_s7;
   wire [BZ_FE_W-1:0] col_ye_s7;
 
-  bz_recip u_recip (
+  bz_recip #(
+      .COPIES(NSC)
+  ) u_recip (
       .clk(clk),
       .rst_n(rst_n),
       .rcp_in_valid(col_vld[2]),
@@ -170,8 +172,6 @@ module bz_sol_col (
     col_shl_s8 <= col_shl_full[4:0];
     col_shv_s8 <= col_shv_full[4:0];
   end
-
-  wire [MW-1:0] col_ymx = {1'b0, col_ym_s7};
 
   // Loading values and floor travel along
   wire [BZ_SOL_LM_W-1:0] col_lm_s7;
@@ -390,7 +390,7 @@ module bz_sol_col (
       end
 
       always @(posedge clk) begin
-        prod_q <= $signed(op_q) * $signed(col_ymx);
+        prod_q <= $signed(op_q) * $signed({1'b0, col_ym_s7[i*BZ_FM_W+:BZ_FM_W]});
       end
 
       if (i < NL || i < 2) begin : g_sat
@@ -460,9 +460,8 @@ module bz_sol_col (
   generate
     for (jj = 0; jj < NMSQ; jj = jj + 1) begin : g_msq_pool
       reg [BZ_CPLX_W-1:0] mi_sel;
-      reg [BZ_CPLX_W-1:0] mi_q;
-      reg signed [PW-1:0] sq_re_q;
-      reg signed [PW-1:0] sq_im_q;
+      wire signed [PW-1:0] sq_re_q;
+      wire signed [PW-1:0] sq_im_q;
       // verilator lint_off UNUSEDSIGNAL  // low bits are rounded away
       reg [PW:0] sum_q;
       // verilator lint_on UNUSEDSIGNAL
@@ -478,14 +477,24 @@ module bz_sol_col (
         end
       end
 
-      always @(posedge clk) begin
-        mi_q <= mi_sel;
-      end
+      // Each square reads two copies of its operand
+      bz_mul u_sq_re (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(mi_sel[MW-1:0]),
+          .mul_b(mi_sel[MW-1:0]),
+          .mul_step(1'b1),
+          .mul_p(sq_re_q)
+      );
 
-      always @(posedge clk) begin
-        sq_re_q <= $signed(mi_q[MW-1:0]) * $signed(mi_q[MW-1:0]);
-        sq_im_q <= $signed(mi_q[2*MW-1:MW]) * $signed(mi_q[2*MW-1:MW]);
-      end
+      bz_mul u_sq_im (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(mi_sel[2*MW-1:MW]),
+          .mul_b(mi_sel[2*MW-1:MW]),
+          .mul_step(1'b1),
+          .mul_p(sq_im_q)
+      );
 
       always @(posedge clk) begin
         sum_q <= {1'b0, sq_re_q} + {1'b0, sq_im_q} + {{(PW + 1 - 12) {1'b0}}, BZ_SOL_HALF12};
@@ -569,9 +578,7 @@ module bz_sol_col (
     for (jj = 0; jj < NMSQ; jj = jj + 1) begin : g_tmul
       reg [DW-1:0] a_sel;
       reg [DW-1:0] m_sel;
-      reg [DW-1:0] a_q;
-      reg [DW-1:0] m_q;
-      reg [PW-1:0] tp_q;
+      wire [PW-1:0] tp_q;
       integer ph;
 
       always @(*) begin
@@ -585,14 +592,14 @@ module bz_sol_col (
         end
       end
 
-      always @(posedge clk) begin
-        a_q <= a_sel;
-        m_q <= m_sel;
-      end
-
-      always @(posedge clk) begin
-        tp_q <= $signed({1'b0, a_q}) * $signed({1'b0, m_q});
-      end
+      bz_mul u_tp (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a({1'b0, a_sel}),
+          .mul_b({1'b0, m_sel}),
+          .mul_step(1'b1),
+          .mul_p(tp_q)
+      );
 
       assign col_tp[jj*PW+:PW] = tp_q;
     end

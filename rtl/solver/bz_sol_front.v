@@ -383,13 +383,12 @@ module bz_sol_front (
         wire [NPH*BZ_CPLX_W-1:0] g_opt;
         wire [NPH-1:0] lower;
         reg [BZ_CPLX_W-1:0] g_sel;
-        reg [BZ_CPLX_W-1:0] g_q;
-        reg [BZ_CPLX_W-1:0] x_q;
+        wire [BZ_CPLX_W-1:0] x_sel = fr_xb_h[v*BZ_CPLX_W+:BZ_CPLX_W];
         reg lower_sel_q;
-        reg signed [PW-1:0] rr_q;
-        reg signed [PW-1:0] ii_q;
-        reg signed [PW-1:0] ri_q;
-        reg signed [PW-1:0] ir_q;
+        wire signed [PW-1:0] rr_q;
+        wire signed [PW-1:0] ii_q;
+        wire signed [PW-1:0] ri_q;
+        wire signed [PW-1:0] ir_q;
         reg lower_q;
         integer ph;
 
@@ -417,18 +416,45 @@ module bz_sol_front (
         end
 
         always @(posedge clk) begin
-          g_q <= g_sel;
-          x_q <= fr_xb_h[v*BZ_CPLX_W+:BZ_CPLX_W];
           lower_sel_q <= |(fr_phase_sel & lower);
-        end
-
-        always @(posedge clk) begin
-          rr_q <= $signed(g_q[MW-1:0]) * $signed(x_q[MW-1:0]);
-          ii_q <= $signed(g_q[2*MW-1:MW]) * $signed(x_q[2*MW-1:MW]);
-          ri_q <= $signed(g_q[MW-1:0]) * $signed(x_q[2*MW-1:MW]);
-          ir_q <= $signed(g_q[2*MW-1:MW]) * $signed(x_q[MW-1:0]);
           lower_q <= lower_sel_q;
         end
+
+        bz_mul u_rr (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(g_sel[MW-1:0]),
+            .mul_b(x_sel[MW-1:0]),
+            .mul_step(1'b1),
+            .mul_p(rr_q)
+        );
+
+        bz_mul u_ii (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(g_sel[2*MW-1:MW]),
+            .mul_b(x_sel[2*MW-1:MW]),
+            .mul_step(1'b1),
+            .mul_p(ii_q)
+        );
+
+        bz_mul u_ri (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(g_sel[MW-1:0]),
+            .mul_b(x_sel[2*MW-1:MW]),
+            .mul_step(1'b1),
+            .mul_p(ri_q)
+        );
+
+        bz_mul u_ir (
+            .clk(clk),
+            .mul_load(1'b1),
+            .mul_a(g_sel[2*MW-1:MW]),
+            .mul_b(x_sel[MW-1:0]),
+            .mul_step(1'b1),
+            .mul_p(ir_q)
+        );
 
         // -G x, with G = conj(go) below the diagonal. The sign of the
         // imaginary products changes with the phase, so they are inverted

@@ -98,12 +98,10 @@ module bz_sol_upd (
       wire [NPH*2*BZ_CPLX_W-1:0] opnd;
       reg [BZ_CPLX_W-1:0] a_sel;
       reg [BZ_CPLX_W-1:0] b_sel;
-      reg [BZ_CPLX_W-1:0] a_q;
-      reg [BZ_CPLX_W-1:0] b_q;
-      reg signed [PW-1:0] rr_q;
-      reg signed [PW-1:0] ii_q;
-      reg signed [PW-1:0] ri_q;
-      reg signed [PW-1:0] ir_q;
+      wire signed [PW-1:0] rr_q;
+      wire signed [PW-1:0] ii_q;
+      wire signed [PW-1:0] ri_q;
+      wire signed [PW-1:0] ir_q;
       integer ph;
 
       for (c = 0; c < NPH; c = c + 1) begin : g_phase
@@ -135,17 +133,41 @@ module bz_sol_upd (
         end
       end
 
-      always @(posedge clk) begin
-        a_q <= a_sel;
-        b_q <= b_sel;
-      end
+      bz_mul u_rr (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(a_sel[MW-1:0]),
+          .mul_b(b_sel[MW-1:0]),
+          .mul_step(1'b1),
+          .mul_p(rr_q)
+      );
 
-      always @(posedge clk) begin
-        rr_q <= $signed(a_q[MW-1:0]) * $signed(b_q[MW-1:0]);
-        ii_q <= $signed(a_q[2*MW-1:MW]) * $signed(b_q[2*MW-1:MW]);
-        ri_q <= $signed(a_q[MW-1:0]) * $signed(b_q[2*MW-1:MW]);
-        ir_q <= $signed(a_q[2*MW-1:MW]) * $signed(b_q[MW-1:0]);
-      end
+      bz_mul u_ii (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(a_sel[2*MW-1:MW]),
+          .mul_b(b_sel[2*MW-1:MW]),
+          .mul_step(1'b1),
+          .mul_p(ii_q)
+      );
+
+      bz_mul u_ri (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(a_sel[MW-1:0]),
+          .mul_b(b_sel[2*MW-1:MW]),
+          .mul_step(1'b1),
+          .mul_p(ri_q)
+      );
+
+      bz_mul u_ir (
+          .clk(clk),
+          .mul_load(1'b1),
+          .mul_a(a_sel[2*MW-1:MW]),
+          .mul_b(b_sel[MW-1:0]),
+          .mul_step(1'b1),
+          .mul_p(ir_q)
+      );
 
       assign upd_cm_prod[jj*4*PW+:4*PW] = {ir_q, ri_q, ii_q, rr_q};
     end
