@@ -257,7 +257,9 @@ module bz_chan_norm (
   reg norm_valid_s5;
   reg [BZ_G_W-1:0] norm_word_s5;
   reg [CHAN_K_W-1:0] norm_k_s5;
+  // verilator lint_off UNUSEDSIGNAL  // the checker reads the buffer written
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s5;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +303,22 @@ module bz_chan_norm (
 
   generate
     for (gi = 0; gi < BZ_NGBUF; gi = gi + 1) begin : g_buf
-      wire buf_wr = norm_valid_s5 && (norm_gbuf_s5 == gi);
+      // Write strobes, decoded a stage early. The exponent RAM takes a copy
+      // of its own, so that its address select does not share the fan-out of
+      // the G slices.
+      (* keep *) reg buf_wr_s5;
+      (* keep *) reg buf_exp_wr_s5;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          buf_wr_s5 <= 1'b0;
+          buf_exp_wr_s5 <= 1'b0;
+        end else begin
+          buf_wr_s5 <= norm_valid_s4 && (norm_gbuf_s4 == gi);
+          buf_exp_wr_s5 <= norm_valid_s4 && (norm_gbuf_s4 == gi);
+        end
+      end
+
       wire buf_g_rd = seq_g_rd_en && (seq_g_rd_buf == gi);
       wire buf_exp_rd = mf_gexp_rd_en && (mf_gexp_rd_buf == gi);
       genvar si;
@@ -316,9 +333,9 @@ module bz_chan_norm (
             .ADDR_W(CHAN_K_W)
         ) u_g_ram (
             .clk(clk),
-            .ram_en(buf_wr || buf_g_rd),
-            .ram_we(buf_wr),
-            .ram_addr(buf_wr ? norm_k_s5 : seq_g_rd_addr),
+            .ram_en(buf_wr_s5 || buf_g_rd),
+            .ram_we(buf_wr_s5),
+            .ram_addr(buf_wr_s5 ? norm_k_s5 : seq_g_rd_addr),
             .ram_wdata(norm_word_s5[si*CHAN_G_SLICE_W+:SLICE_W]),
             .ram_rdata(norm_g_rd_all[gi*BZ_G_W+si*CHAN_G_SLICE_W+:SLICE_W])
         );
@@ -330,9 +347,9 @@ module bz_chan_norm (
           .ADDR_W(CHAN_K_W)
       ) u_exp_ram (
           .clk(clk),
-          .ram_en(buf_wr || buf_exp_rd),
-          .ram_we(buf_wr),
-          .ram_addr(buf_wr ? norm_k_s5 : mf_gexp_rd_addr),
+          .ram_en(buf_exp_wr_s5 || buf_exp_rd),
+          .ram_we(buf_exp_wr_s5),
+          .ram_addr(buf_exp_wr_s5 ? norm_k_s5 : mf_gexp_rd_addr),
           .ram_wdata(norm_word_s5[BZ_G_W-1-:BZ_GEXP_W]),
           .ram_rdata(norm_exp_rd_all[gi*BZ_GEXP_W+:BZ_GEXP_W])
       );
