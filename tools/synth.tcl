@@ -45,7 +45,7 @@ set lefs [env_or SYN_LEFS ""]
 set dont_use [env_or SYN_DONT_USE ""]
 set threads [env_or SYN_THREADS 2]
 set out [env_or SYN_OUT build/synth]
-set margin [env_or SYN_MARGIN 0.10]
+set margin [env_or SYN_MARGIN 0.15]
 
 file mkdir $out
 set_thread_count $threads
@@ -77,8 +77,8 @@ read_sdc $sdc
 
 # gatesyn keeps no margin and trades every spare picosecond for area, while
 # the reports below time wires by fan-out and leave buffers out, so that long
-# adder chains come out some 5% late there. It takes paths between
-# registers as a tenth longer; the reports still time the constraints as given.
+# adder chains come out 5 to 10% late there. It takes paths between
+# registers as 15% longer; the reports still time the constraints as given.
 set_layout_estimate -figures [list derate $margin]
 
 set start [clock seconds]
