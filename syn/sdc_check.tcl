@@ -9,5 +9,4 @@ puts "sdc read begin"
 read_sdc $::env(SDC_CHECK_SDC)
 puts "sdc read end"
 
-report_checks -path_delay max -group_path_count 1 -format end
 check_setup -verbose
