@@ -42,6 +42,31 @@ PROOFS = {
                     "(G(chan_cnt_q_$mux_Y_B) == 14'd0 && M(chan_cnt_q_$mux_Y_B) == 14'h3fff && "
                     "G(chan_state_d_$sdff_D_Q) != 3'd2)",
     },
+    "M22": {
+        "top": "bz_xform",
+        "lists": ["rtl/common/files.f", "rtl/xform/files.f"],
+        "free": [f"u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_first_{step}_$mux_Y_B"
+                 for way in ("idft", "dft") for stage in (1, 3, 5) for step in ("t1", "t2", "t3", "t4", "t5")] +
+                ["u_dft.g_stage[7].g_to_post.u_post.xf_post_first_t1_$mux_Y_B"] +
+                [f"u_{way}.g_stage[{stage}].u_sdf.xf_sdf_rot_s1_$mux_Y_B"
+                 for way, stage in (("idft", 2), ("idft", 4), ("idft", 6), ("dft", 7))],
+        # A first flag without a valid word is never taken up. It moves down
+        # the post stage every cycle, and the last DFT post stage copies its
+        # input flag every cycle. The next delay-line stage takes only its
+        # rotate flag from it, which is used with a butterfly alone.
+        "relation": " && ".join(
+            [f"(G(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_first_{step}_$mux_Y_B) == "
+             f"M(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_first_{step}_$mux_Y_B) || "
+             f"!G(u_{way}.g_stage[{stage}].g_to_post.u_post.xf_post_valid_{step}_$mux_Y_B))"
+             for way in ("idft", "dft") for stage in (1, 3, 5) for step in ("t1", "t2", "t3", "t4", "t5")] +
+            ["(G(u_dft.g_stage[7].g_to_post.u_post.xf_post_first_t1_$mux_Y_B) == "
+             "M(u_dft.g_stage[7].g_to_post.u_post.xf_post_first_t1_$mux_Y_B) || "
+             "!G(u_dft.g_stage[7].g_to_post.u_post.xf_post_valid_t1_$mux_Y_B))"] +
+            [f"(G(u_{way}.g_stage[{stage}].u_sdf.xf_sdf_rot_s1_$mux_Y_B) == "
+             f"M(u_{way}.g_stage[{stage}].u_sdf.xf_sdf_rot_s1_$mux_Y_B) || "
+             f"!G(u_{way}.g_stage[{stage}].u_sdf.xf_sdf_bf_s1_$mux_Y_B))"
+             for way, stage in (("idft", 2), ("idft", 4), ("idft", 6), ("dft", 7))]),
+    },
     "M24": {
         "top": "bz_xform",
         "lists": ["rtl/common/files.f", "rtl/xform/files.f"],
