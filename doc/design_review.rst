@@ -8,7 +8,8 @@ names the test or run that covers each fix. A second round of cases, found
 later by reading the plan and the requirements, is in the second table.
 
 Every covering case named here exists and passes on the committed RTL in
-``make test``.
+``make test``, except the two line-rate switch runs named in the third table,
+which are known failures on their backpressure check.
 
 First review
 ------------
@@ -161,3 +162,105 @@ Second review
      - serious
      - The exponent is taken over the diagonals of active users only.
      - Top-level case ``inactive_full`` against the model.
+
+Third review
+------------
+
+The third round covered two changes to the plan, three blocks iterating at
+N = 64 and 128 and more precision in the radio units' frames, and the cases
+that the work on them turned up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - N = 64, CP = 8, four passes at line rate. With two iteration slots a
+       256-cycle pass cannot cover a round trip of about 8N + 260 cycles, so
+       the solver idled about 500 cycles of every 1,125-cycle block period
+       and the antenna stream was held back 3,171 cycles over 18 blocks. The
+       scalars took 36 cycles after the solver's sums against a budget of 10.
+     - serious
+     - The xbar and sbar buffers split into 256/N parts by their upper
+       address bits, which gives up to three iterating blocks at N = 64 and
+       128. A buffer split at one N is handed out at another N only when all
+       its parts are free. One reciprocal per user brings the scalars to 10
+       cycles.
+     - ``make measure-perf`` runs ``load_n64``, ``rate_n64_p4`` and
+       ``load_n128`` (no backpressure), cover point ``c_three_iterating``,
+       the sequencer checker's pool assertions, ``bz_seq@prove`` and
+       ``make test-scal``.
+   * - 2
+     - An N = 256 four-pass slot followed by an N = 64 or N = 128 slot with
+       blocks in flight. Oldest-first issue alternated N, and every
+       alternation drained both transforms: worst latency 13,774 and 15,904
+       cycles.
+     - serious
+     - After a switch to a smaller N, a block of the new N issues no pass
+       until every older block of a larger N has issued the pass before its
+       final one. Waiting for the final pass itself put three N = 128 final
+       passes back to back (12,747 cycles and LLR FIFO stalls). The
+       transforms change N stage by stage behind the last frame of the old N
+       instead of draining.
+     - Top-level cases ``switch_n256_n64`` and ``switch_n256_n128`` (worst
+       latency 11,489 and 11,503 cycles, but the antenna stream is still
+       held back, so both are known failures), ``switch_n64_n256``,
+       ``switch_n128_n256`` and ``switch_p4_p1_n64``, checker and proof
+       property ``a_switch_wait``, ``make test-xform`` runs ``switch8`` and
+       ``switch9``.
+   * - 3
+     - With split buffers, the write-back of p3(k-1) and the read of p2(k)
+       can own parts of one physical one-port RAM and meet on one bank in
+       the same cycle, a lost write or a wrong read.
+     - serious
+     - xbar uses the two-port wrapper. The demapper reads and writes the two
+       sbar banks on opposite phases whatever the handles, so a shared
+       one-port bank sees one access per cycle.
+     - Sequencer checker ``a_sb_bank`` and ``a_sb_one_access`` in every run
+       (372 shared-buffer cycles in ``rate_n64_p4``), proof property
+       ``a_sb_port``.
+   * - 4
+     - With one exponent per partial-G frame, a user 20 dB down keeps about
+       nine bits of partial G on a faded subcarrier: first pass 0.255 dB,
+       final pass 0.245 dB at SNR 30 dB with a 20 dB spread. With per-
+       subcarrier G alone the first pass still missed (0.118 dB), limited by
+       the 16-bit z mantissas. 24-bit G frames (24N + 1 beats) fit in no gap
+       between z frames and raise the latency to about 13,400 cycles.
+     - serious
+     - G frames keep 18N + 1 beats and carry one exponent per subcarrier.
+       z frames carry 18-bit parts and one exponent per subcarrier in 5N + 1
+       beats. The combiner aligns each subcarrier on its own.
+     - ``make measure-accuracy-dist``, ``make measure-perf-dist`` with slots
+       of 4, 5 and 14 blocks, distributed cases ``dist_skew``,
+       ``dist_exp_clamp`` and ``dist_sizes``.
+   * - 5
+     - Every unit skips a frame while another unit has sent nothing since
+       reset. The frame's timer started only on a header of that frame, so
+       it never started and the combiner hung.
+     - critical
+     - A header of a later frame, or at most one unit not absent, also
+       starts the timer, and the progress bound is stated.
+     - Distributed case ``dist_skip_first``, checker ``a_wait_progress`` and
+       ``a_wait_quick``, ``bz_comb@progress`` (bounded, depth 40).
+   * - 6
+     - A unit that skipped a slot comes back while the others still discard
+       the erased G frame. Its later header started the next frame's timer,
+       the draining units were counted late and the next slot was erased.
+     - serious
+     - A later header starts the timer only while no unit discards, and in
+       any case after 18N + 1 cycles.
+     - Distributed case ``dist_absent_early``.
+   * - 7
+     - Three units absent while the fourth drains an erased G frame longer
+       than LATE_TIMEOUT. The lone-unit start marked the fourth unit absent
+       and every queued frame was erased at once, including a slot that all
+       four units sent later.
+     - serious
+     - The lone-unit start is held during a discard in the same way.
+     - Distributed cases ``dist_three_absent_hold`` and
+       ``dist_three_absent_flush``.
