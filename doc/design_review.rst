@@ -254,7 +254,7 @@ that the work on them turned up.
      - serious
      - A later header starts the timer only while no unit discards, and in
        any case after 18N + 1 cycles.
-     - Distributed case ``dist_absent_early``.
+     - Distributed cases ``dist_absent_early`` and ``dist_discard_hold``.
    * - 7
      - Three units absent while the fourth drains an erased G frame longer
        than LATE_TIMEOUT. The lone-unit start marked the fourth unit absent
