@@ -23,6 +23,11 @@ RU_DEFAULTS = dict(late_timeout=600, skew=[0, 0, 0, 0], jitter=0, gap_pct=10, ga
 # frame. It lets the stalled unit's next header reach the combiner first.
 GATE_GUARD = 40
 
+# Cycles added to a progress bound measured at the ports. A header reaches the
+# head of an empty skew FIFO a few cycles after it is accepted, and irq follows
+# RU_LATE's interrupt bit one cycle later. The interface gives only the latter.
+PORT_SLACK = 6
+
 
 def draw_slot(rng, slot, gain_db):
     """Channel and blocks of one slot, with each radio unit's antennas at its own gain."""
@@ -47,6 +52,7 @@ class UnitFrame:
         self.stall_cycles = 0
         self.gate = None
         self.late = False
+        self.dribble = None
 
 
 def find_frame(frames, key):
@@ -112,6 +118,19 @@ def apply_faults(units, faults, rng, timeout, skew, jitter):
             frame.late = True
             if not 0 <= frame.stall_after < len(frame.words) - 2:
                 raise ValueError("stall must stop inside the payload, before its last beat")
+        elif kind == "counted_late":
+            frame.late = True
+        elif kind == "dribble":
+            every = int(fault.get("every", 16))
+            cycles = int(fault["cycles"])
+            if every < 1 or not 0 < cycles < timeout:
+                raise ValueError("dribble pauses must be shorter than LATE_TIMEOUT")
+            until = fault.get("until")
+            tail = None
+            if until:
+                edge = {"header": 0, "last": 1}[until.get("edge", "header")]
+                tail = (int(until["unit"]), fault_key(until), edge, int(until["cycles"]))
+            frame.dribble = (every, cycles, tail)
         elif kind == "bad_header":
             beats = int(fault.get("beats", 8))
             tag = frame.words[0] >> 4 & 0xF
@@ -150,7 +169,9 @@ def apply_faults(units, faults, rng, timeout, skew, jitter):
         if fault.get("return", "boundary") == "early":
             nxt.gate = (other, skipped[0], 0, 2 * timeout + 100)
             continue
-        nxt.gate = (other, skipped[-1], 0, 4 * timeout)
+        # "with_last" comes back while the others' last frame of the slot
+        # is still awaited, so a run of absent units ends before the next slot.
+        nxt.gate = (other, skipped[-1], 0, GATE_GUARD if fault.get("return") == "with_last" else 4 * timeout)
         for q in range(ru.NRU):
             keys = [f.key for f in units[q]]
             if q != r and skipped[-1] in keys and keys.index(skipped[-1]) + 1 < len(keys):
@@ -246,6 +267,38 @@ def ru_span(units, opts):
     return beats + beats // 4 + wait + 100
 
 
+def bound_lines(case, res, opts):
+    """Progress bounds to check at the ports, from the interface's rules.
+
+    A check names the k-th rise of irq with only RU_LATE enabled. "header"
+    measures it from the first header of the named frame or a later one, for
+    a timer that the case lets start only 18N + 1 cycles after that header.
+    "rise" measures it from the rise before, when at most one unit is present
+    from the cycle after that erase. The frame may go sooner, when the units
+    that are present have all shown it, unless the case says the wait is
+    exact.
+    """
+    timeout = int(opts["late_timeout"])
+    lines = []
+    for bound in case.get("bounds", []):
+        rise = int(bound["rise"])
+        si = int(bound["slot"])
+        wait = 18 * res.slots[si].n + 1 + timeout
+        if bound["from"] == "header":
+            frame = bound.get("frame", "g")
+            kind, blk = (0, 0) if frame == "g" else (1, int(frame))
+            lines.append("bound_header %d %d %d %d %d %d" % (
+                res.slots[si].tag, kind, blk, rise, wait, wait + 3 + PORT_SLACK))
+        elif bound["from"] == "rise":
+            # The marks are set by the earlier erase, so the rule holds from
+            # the next cycle. When the next frame is awaited is not given.
+            low = timeout if bound.get("exact") else 0
+            lines.append("bound_rise %d %d %d" % (rise, low, wait + 3 + 1))
+        else:
+            raise ValueError("unknown bound {}".format(bound["from"]))
+    return lines
+
+
 def exponent_range(exponent):
     """The lowest and highest exponent of a frame's subcarriers."""
     if np.ndim(exponent):
@@ -283,6 +336,18 @@ def write(outdir, slots, pushes, units, streams, res, opts, case):
                     gate = (q, [fr.key for fr in units[q]].index(key), edge, guard)
                 f.write("frame %d %d %d %d %d %d %d %d %d\n" % (
                     (r, j, frame.delay, frame.stall_after, frame.stall_cycles) + gate))
+        for r in range(ru.NRU):
+            for j, frame in enumerate(units[r]):
+                if not frame.dribble:
+                    continue
+                every, cycles, tail = frame.dribble
+                gate = (-1, -1, 0, 0)
+                if tail:
+                    q, key, edge, guard = tail
+                    gate = (q, [fr.key for fr in units[q]].index(key), edge, guard)
+                f.write("dribble %d %d %d %d %d %d %d %d\n" % ((r, j, every, cycles) + gate))
+        for line in bound_lines(case, res, opts):
+            f.write(line + "\n")
 
     with open(os.path.join(outdir, "llr.txt"), "w") as f:
         for tid, tuser, last, data in res.llr:

@@ -195,6 +195,18 @@ module bz_tbd;
   int           status_lines = 0;
   logic  [31:0] status_last         [18];
 
+  // Progress bounds, each on one rise of irq with only RU_LATE enabled. A
+  // bound from a header counts from the first header of the frame or of a
+  // later one, a bound from a rise from the rise before.
+  int           bound_rise          [ $];
+  int           bound_order         [ $];
+  int           bound_min           [ $];
+  int           bound_max           [ $];
+  int           bound_start         [ $];
+  int           rises_needed = 0;
+  int           late_rise           [ $];
+  bit           irq_seen = 0;
+
   // progress
   int           errors = 0;
   int           accepted = 0;
@@ -327,6 +339,42 @@ module bz_tbd;
             default: $fatal(1, "[tbd] skew of unit %0d in %s", unit, path);
           endcase
         end
+        "dribble": begin
+          if (words.size() != 9) $fatal(1, "[tbd] malformed dribble line in %s: %s", path, line);
+          unit = words[1].atoi();
+          case (unit)
+            0:
+            u_ru0.set_dribble(words[2].atoi(), words[3].atoi(), words[4].atoi(), words[5].atoi(),
+                              words[6].atoi(), words[7].atoi(), words[8].atoi());
+            1:
+            u_ru1.set_dribble(words[2].atoi(), words[3].atoi(), words[4].atoi(), words[5].atoi(),
+                              words[6].atoi(), words[7].atoi(), words[8].atoi());
+            2:
+            u_ru2.set_dribble(words[2].atoi(), words[3].atoi(), words[4].atoi(), words[5].atoi(),
+                              words[6].atoi(), words[7].atoi(), words[8].atoi());
+            3:
+            u_ru3.set_dribble(words[2].atoi(), words[3].atoi(), words[4].atoi(), words[5].atoi(),
+                              words[6].atoi(), words[7].atoi(), words[8].atoi());
+            default: $fatal(1, "[tbd] dribble of unit %0d in %s", unit, path);
+          endcase
+        end
+        "bound_header": begin
+          if (words.size() != 7) $fatal(1, "[tbd] malformed bound line in %s: %s", path, line);
+          bound_order.push_back(frame_order(words[1].atoi(), words[2].atoi(), words[3].atoi()));
+          bound_rise.push_back(words[4].atoi());
+          bound_min.push_back(words[5].atoi());
+          bound_max.push_back(words[6].atoi());
+          bound_start.push_back(-1);
+        end
+        "bound_rise": begin
+          if (words.size() != 4) $fatal(1, "[tbd] malformed bound line in %s: %s", path, line);
+          if (words[1].atoi() < 1) $fatal(1, "[tbd] bound_rise needs a rise before it: %s", line);
+          bound_order.push_back(-1);
+          bound_rise.push_back(words[1].atoi());
+          bound_min.push_back(words[2].atoi());
+          bound_max.push_back(words[3].atoi());
+          bound_start.push_back(-1);
+        end
         "frame": begin
           if (words.size() != 10) $fatal(1, "[tbd] malformed frame line in %s: %s", path, line);
           unit = words[1].atoi();
@@ -350,7 +398,13 @@ module bz_tbd;
       endcase
     end
     $fclose(fd);
+    foreach (bound_rise[i]) if (bound_rise[i] + 1 > rises_needed) rises_needed = bound_rise[i] + 1;
   endtask
+
+  // Queue position of a frame within the case, slots being told apart by tag
+  function automatic int frame_order(input int tag, input int kind, input int blk);
+    return 16 * tag + (kind == 1 ? 1 + blk : 0);
+  endfunction
 
   function automatic int register_address(input string name);
     string base;
@@ -417,7 +471,8 @@ module bz_tbd;
     reg_read(BZ_R_LATE_TIMEOUT, value);
     check(value[15:0] == late_timeout[15:0], $sformatf(
           "LATE_TIMEOUT reads %0d after writing %0d", value[15:0], late_timeout));
-    reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
+    if (rises_needed > 0) reg_write(BZ_R_IRQ_ENABLE, 1 << BZ_IRQ_RU_LATE);
+    else reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
   endtask
 
   task automatic push_one(input int i);
@@ -462,8 +517,10 @@ module bz_tbd;
     forever begin
       read_queue();
       if (queue_level == 0 && llr_beats >= u_sb.expected_beats() && sources_done()) break;
+      if (irq && late_rise.size() < rises_needed) reg_write(BZ_R_IRQ_STATUS, 1 << BZ_IRQ_RU_LATE);
       repeat (PollGap) @(posedge clk);
     end
+    if (rises_needed > 0) reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
     case_done = 1;
   endtask
 
@@ -673,9 +730,15 @@ module bz_tbd;
         end
         if (s_ru_tvalid[r] && s_ru_tready[r]) begin
           ru_started[r] = 1;
-          if (!ru_in_frame[r])
+          if (!ru_in_frame[r]) begin
             ru_frame_key[r] = {s_ru_tdata[64*r+:2] == 2'd1, s_ru_tdata[64*r+4+:4],
                                s_ru_tdata[64*r+8+:4]};
+            if (s_ru_tdata[64*r+1] == 1'b0) note_header(bz_tbd_pkg::cycle, frame_order(
+                                                        s_ru_tdata[64*r+4+:4],
+                                                        s_ru_tdata[64*r+:2],
+                                                        s_ru_tdata[64*r+8+:4]
+                                                        ));
+          end
           ru_in_frame[r] = !s_ru_tlast[r];
           if (s_ru_tlast[r] && ru_frame_key[r][8]) begin
             if (!z_done_cycle.exists(ru_frame_key[r][7:0]) ||
@@ -692,6 +755,44 @@ module bz_tbd;
       end
     end
   end
+
+  // First header of each bound's frame or a later one, and each rise of irq
+  function automatic void note_header(input int at, input int order);
+    foreach (bound_order[i])
+    if (bound_order[i] >= 0 && bound_start[i] < 0 && order >= bound_order[i]) bound_start[i] = at;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rises_needed > 0) begin
+      if (irq && !irq_seen) late_rise.push_back(bz_tbd_pkg::cycle);
+      irq_seen = irq;
+    end
+  end
+
+  task automatic check_bounds();
+    int from;
+    int took;
+    foreach (bound_rise[i]) begin
+      if (bound_rise[i] >= late_rise.size()) begin
+        check(0, $sformatf("bound %0d: irq rose %0d times, rise %0d is missing", i,
+                           late_rise.size(), bound_rise[i]));
+        continue;
+      end
+      from = bound_order[i] >= 0 ? bound_start[i] : late_rise[bound_rise[i]-1];
+      if (from < 0) begin
+        check(0, $sformatf("bound %0d: no header of its frame or a later one was seen", i));
+        continue;
+      end
+      took = late_rise[bound_rise[i]] - from;
+      $display("[bound] case %s: RU_LATE rise %0d at cycle %0d, %0d cycles after %s, limits %0d to %0d",
+               case_name, bound_rise[i], late_rise[bound_rise[i]], took,
+               bound_order[i] >= 0 ? "the first header" : "the rise before", bound_min[i],
+               bound_max[i]);
+      check(took >= bound_min[i] && took <= bound_max[i], $sformatf(
+            "bound %0d: rise %0d came %0d cycles after its reference, limits %0d to %0d", i,
+            bound_rise[i], took, bound_min[i], bound_max[i]));
+    end
+  endtask
 
   function automatic int max_of4(input int a, input int b, input int c, input int d);
     int m;
@@ -922,6 +1023,7 @@ module bz_tbd;
       check_counters();
       check_status();
       check_ru_span();
+      check_bounds();
     end else begin
       if (watchdog_fired) errors++;
       u_sb.final_check();

@@ -27,6 +27,16 @@ module bz_tbd_ru_src #(
   int          gate_edge       [$];
   int          gate_cycles     [$];
 
+  // Dribbled payload: a pause of dribble_cycles before every dribble_every-th
+  // beat. With a tail gate the payload then spreads evenly up to its TLAST,
+  // which waits until tail_cycles after the other unit's event.
+  int          dribble_every   [$];
+  int          dribble_cycles  [$];
+  int          tail_unit       [$];
+  int          tail_frame      [$];
+  int          tail_edge       [$];
+  int          tail_cycles     [$];
+
   // Pacing: earliest header cycle of a frame, counted from the start, and the
   // span its payload is spread over (0 sends it as a burst). -1 leaves the
   // frame unpaced.
@@ -116,6 +126,12 @@ module bz_tbd_ru_src #(
     gate_cycles.delete();
     frame_release.delete();
     frame_spread.delete();
+    dribble_every.delete();
+    dribble_cycles.delete();
+    tail_unit.delete();
+    tail_frame.delete();
+    tail_edge.delete();
+    tail_cycles.delete();
     for (int f = 0; f < frame_first.size(); f++) begin
       frame_delay.push_back(0);
       stall_after.push_back(-1);
@@ -126,6 +142,12 @@ module bz_tbd_ru_src #(
       gate_cycles.push_back(0);
       frame_release.push_back(-1);
       frame_spread.push_back(0);
+      dribble_every.push_back(0);
+      dribble_cycles.push_back(0);
+      tail_unit.push_back(-1);
+      tail_frame.push_back(0);
+      tail_edge.push_back(0);
+      tail_cycles.push_back(0);
     end
   endtask
 
@@ -149,6 +171,18 @@ module bz_tbd_ru_src #(
     gate_frame[frame] = other_frame;
     gate_edge[frame] = edge_kind;
     gate_cycles[frame] = guard;
+  endtask
+
+  task automatic set_dribble(input int frame, input int every, input int cycles, input int unit,
+                             input int other_frame, input int edge_kind, input int guard);
+    if (frame < 0 || frame >= frame_first.size())
+      $fatal(1, "[ru%0d] dribble names frame %0d of %0d", UNIT, frame, frame_first.size());
+    dribble_every[frame] = every;
+    dribble_cycles[frame] = cycles;
+    tail_unit[frame] = unit;
+    tail_frame[frame] = other_frame;
+    tail_edge[frame] = edge_kind;
+    tail_cycles[frame] = guard;
   endtask
 
   function automatic int frame_length(input int frame);
@@ -191,6 +225,7 @@ module bz_tbd_ru_src #(
     int offset;
     int start;
     int opened;
+    int remaining;
     frame  = beat_frame[index];
     offset = index - frame_first[frame];
     if (offset == 0) begin
@@ -208,6 +243,21 @@ module bz_tbd_ru_src #(
       hold_until = start + frame_delay[frame] + draw(jitter + 1);
     end else if (offset == stall_after[frame] + 1) begin
       hold_until = now + stall_cycles[frame];
+    end else if (dribble_every[frame] > 0) begin
+      remaining = frame_length(frame) - offset;
+      if (tail_unit[frame] >= 0 && bz_tbd_pkg::seen(
+              tail_unit[frame], tail_frame[frame], tail_edge[frame]
+          )) begin
+        opened = bz_tbd_pkg::seen_at(tail_unit[frame], tail_frame[frame], tail_edge[frame]) +
+            tail_cycles[frame];
+        hold_until = now + (opened > now ? (opened - now) / remaining : 0);
+      end else if (tail_unit[frame] >= 0 && remaining == 1) begin
+        return 0;
+      end else if (offset % dribble_every[frame] == 0) begin
+        hold_until = now + dribble_cycles[frame];
+      end else begin
+        hold_until = now;
+      end
     end else if (frame_spread[frame] > 0) begin
       hold_until = pace_due + (offset * frame_spread[frame]) / frame_length(frame);
       if (hold_until < now) hold_until = now;

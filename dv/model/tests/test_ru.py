@@ -282,6 +282,62 @@ def test_every_unit_misses_the_first_frame():
         assert nxt.gate[:2] == (3, ("g", 2, 0))
 
 
+def _timing(tmp_path, case):
+    slots, data, pushes, units, streams, res, opts = gen_ru.build(case)
+    gen_ru.write(str(tmp_path), slots, pushes, units, streams, res, opts, case)
+    with open(tmp_path / "timing.txt") as f:
+        return units, res, [line.split() for line in f]
+
+
+def test_dribble_waits_for_the_tail_gate(tmp_path):
+    case = dict(seed=9, defaults=dict(n=64, cp=8, passes=1, blocks=2, mask=255, mod=0, snr_db=10),
+                slots=[{}, {}],
+                ru_faults=[dict(unit=3, slot=0, frame=0, kind="delay"),
+                           dict(unit=0, slot=0, frame=0, kind="dribble", every=8, cycles=300,
+                                until=dict(unit=3, slot=1, frame="g", cycles=1800)),
+                           dict(unit=0, slot=1, frame="g", kind="counted_late")])
+    units, res, lines = _timing(tmp_path, case)
+    dribble = [w for w in lines if w[0] == "dribble"]
+    assert dribble == [["dribble", "0", "1", "8", "300", "3", "3", "0", "1800"]]
+    assert units[3][3].key == ("g", 1, 0)
+    # the counted frame is late for the model and holds the others' next frame
+    assert res.counters["RU_LATE0"] == 1 and res.counters["RU_LATE3"] == 1
+    assert units[1][4].gate[:2] == (0, ("g", 1, 0))
+    assert [b["erased"] for b in res.blocks] == [True, False, True, True]
+
+
+def test_dribble_pause_must_stay_under_the_timeout():
+    case = dict(seed=9, defaults=dict(n=64, cp=8, passes=1, blocks=1, mask=255, mod=0, snr_db=10),
+                slots=[{}], ru_faults=[dict(unit=0, slot=0, frame=0, kind="dribble", cycles=600)])
+    with pytest.raises(ValueError):
+        gen_ru.build(case)
+
+
+def test_bounds_follow_the_interface_formula(tmp_path):
+    case = dict(seed=9, defaults=dict(n=128, cp=8, passes=1, blocks=2, mask=255, mod=0, snr_db=10),
+                slots=[{}, {"n": 64}], ru=dict(late_timeout=900),
+                bounds=[dict(rise=1, **{"from": "header"}, slot=0, frame=1),
+                        dict(rise=2, **{"from": "rise"}, slot=1),
+                        dict(rise=3, **{"from": "rise"}, slot=1, exact=True)])
+    _, _, lines = _timing(tmp_path, case)
+    wait = 18 * 128 + 1 + 900
+    assert ["bound_header", "0", "1", "1", "1", str(wait), str(wait + 3 + gen_ru.PORT_SLACK)] in lines
+    wait = 18 * 64 + 1 + 900
+    assert ["bound_rise", "2", "0", str(wait + 4)] in lines
+    assert ["bound_rise", "3", "900", str(wait + 4)] in lines
+
+
+def test_units_return_with_the_last_frame():
+    case = dict(seed=9, defaults=dict(n=64, cp=8, passes=1, blocks=2, mask=255, mod=0, snr_db=10),
+                slots=[{}, {}, {}],
+                ru_faults=[dict(unit=r, slot=1, kind="omit_slot", **{"return": "with_last"}) for r in (1, 2, 3)])
+    _, _, _, units, _, res, _ = gen_ru.build(case)
+    assert [res.counters["RU_LATE%d" % r] for r in range(ru.NRU)] == [0, 3, 3, 3]
+    for r in (1, 2, 3):
+        nxt = next(f for f in units[r] if f.key == ("g", 2, 0))
+        assert nxt.gate == (0, ("z", 1, 1), 0, gen_ru.GATE_GUARD)
+
+
 @pytest.mark.parametrize("path", DIST_CASES, ids=lambda p: os.path.splitext(os.path.basename(p))[0])
 def test_dist_case_files_reproduce(path, tmp_path):
     with open(path) as f:
