@@ -82,6 +82,14 @@ iterate
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
+three units absent while the fourth sends,      ``dist_three_absent``, ``dist_three_absent_flush``
+then their return
+a unit discarding an erased frame for longer    ``dist_discard_hold``
+than ``18N + 1`` cycles while the others show
+a later frame, so that only the ``18N + 1``
+rule starts the awaited frame's timer
+the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
+the ports                                       ``dist_three_absent_flush``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
@@ -104,6 +112,18 @@ reset in mid-traffic, access right after reset  ``slot_switch@random@6@reset``,
                                                 ``mod_n64@freeze@7@reset``, ``dist_skew@reset``,
                                                 ``dist_drop_g@reset``
 =============================================== ===================================================
+
+The combiner's progress bounds are checked at the ports, where an erase shows
+as a rise of ``irq`` with only the RU_LATE interrupt enabled. In
+``dist_discard_hold`` the awaited frame must be erased between
+``18N + 1 + LATE_TIMEOUT`` and ``18N + 1 + LATE_TIMEOUT + 9`` cycles after the
+first later header is accepted, the interface's bound plus 6 cycles for the
+way from the port to the skew FIFO's head and from RU_LATE to ``irq``. The
+three-absent cases check the interface's first bound from the erase that left
+one unit present. ``dist_three_absent_flush`` expects what the rules give when
+LATE_TIMEOUT is below ``18N + 1``: the fourth unit is still discarding the
+erased G frame when the next frame's timer runs out, so it is marked absent as
+well and every queued frame is erased at once.
 
 Cover points
 ------------
