@@ -82,14 +82,15 @@ iterate
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
-three units absent while the fourth sends,      ``dist_three_absent``, ``dist_three_absent_flush``
-then their return
+three units absent while the fourth sends,      ``dist_three_absent``, ``dist_three_absent_hold``,
+then their return                               ``dist_three_absent_flush``
 a unit discarding an erased frame for longer    ``dist_discard_hold``
 than ``18N + 1`` cycles while the others show
 a later frame, so that only the ``18N + 1``
 rule starts the awaited frame's timer
 the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
-the ports                                       ``dist_three_absent_flush``
+the ports                                       ``dist_three_absent_hold``,
+                                                ``dist_three_absent_flush``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
@@ -120,10 +121,14 @@ as a rise of ``irq`` with only the RU_LATE interrupt enabled. In
 first later header is accepted, the interface's bound plus 6 cycles for the
 way from the port to the skew FIFO's head and from RU_LATE to ``irq``. The
 three-absent cases check the interface's first bound from the erase that left
-one unit present. ``dist_three_absent_flush`` expects what the rules give when
-LATE_TIMEOUT is below ``18N + 1``: the fourth unit is still discarding the
-erased G frame when the next frame's timer runs out, so it is marked absent as
-well and every queued frame is erased at once.
+one unit present. In ``dist_three_absent_hold`` LATE_TIMEOUT is below
+``18N + 1``, so the fourth unit is still discarding the erased G frame when the
+next frame is awaited. The discard holds that frame's timer, and the fourth
+unit is never counted late. In ``dist_three_absent_flush`` the fourth unit
+dribbles that discard for longer than ``18N + 1`` cycles and LATE_TIMEOUT
+together. The fallback then starts the timer, the next frame must be erased
+no sooner than ``18N + 1 + LATE_TIMEOUT`` cycles after the G frame, the fourth
+unit is marked absent as well, and every queued frame is erased at once.
 
 Cover points
 ------------

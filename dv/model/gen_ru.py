@@ -275,8 +275,9 @@ def bound_lines(case, res, opts):
     a timer that the case lets start only 18N + 1 cycles after that header.
     "rise" measures it from the rise before, when at most one unit is present
     from the cycle after that erase. The frame may go sooner, when the units
-    that are present have all shown it, unless the case says the wait is
-    exact.
+    that are present have all shown it, unless the case gives the least wait
+    as "timeout" (the timer starts at once) or "hold" (the timer starts only
+    18N + 1 cycles later, a unit discarding all along).
     """
     timeout = int(opts["late_timeout"])
     lines = []
@@ -292,7 +293,7 @@ def bound_lines(case, res, opts):
         elif bound["from"] == "rise":
             # The marks are set by the earlier erase, so the rule holds from
             # the next cycle. When the next frame is awaited is not given.
-            low = timeout if bound.get("exact") else 0
+            low = {"none": 0, "timeout": timeout, "hold": wait}[bound.get("min", "none")]
             lines.append("bound_rise %d %d %d" % (rise, low, wait + 3 + 1))
         else:
             raise ValueError("unknown bound {}".format(bound["from"]))
