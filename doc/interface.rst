@@ -238,22 +238,24 @@ frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
 frame. A unit that has missed a frame is taken as absent. While it is absent,
-its next frame counts as late as soon as the other three have started theirs,
-without waiting for the timeout. A unit that never sends therefore erases
+its next frame counts as late as soon as every unit that is not absent has
+started its own, without waiting for the timeout. A unit that never sends therefore erases
 every block until it appears, and the other three keep flowing at line rate.
 
 The combiner awaits one frame at a time, the next in queue order. The frame's
 timer starts in the first cycle in which one of these holds:
 
 * some unit shows a header of that frame at the head of its skew FIFO,
-* some unit shows a header of a later frame and no unit is discarding a frame,
-* ``18N + 1`` cycles have passed since a header of a later frame first showed,
-  which is the longest a discard lasts at line rate,
-* at most one unit is not marked absent.
+* some unit shows a header of a later frame, or at most one unit is not
+  marked absent, and no unit is discarding a frame,
+* ``18N + 1`` cycles have passed since a header of a later frame first showed
+  or since at most one unit was not absent, which is the longest a discard
+  lasts at line rate.
 
 Once started, the timer runs until the frame starts or is erased. The hold
 during a discard keeps units that are still draining a frame of a skipped
-slot from being counted late when another unit comes back early. A unit is
+slot from being counted late when another unit comes back early, or when the
+others are absent. A unit is
 marked absent when a frame is erased while no header is at the head of its
 skew FIFO, and the mark clears as soon as one is. When all four units are
 absent, nothing is waited for and each frame is erased as soon as it is
@@ -262,8 +264,8 @@ awaited.
 The combiner starts or erases the awaited frame within
 ``18N + 1 + LATE_TIMEOUT + 3`` cycles of the first cycle in which a unit shows
 a header of it or of a later frame, or in which at most one unit is not
-absent, whatever the units send. When the first, second or fourth condition
-starts the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
+absent, whatever the units send. When the first or second condition starts
+the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
 of that cycle. Cycles in which the sequencer holds back a z buffer or a block
 context are not counted. After the frame has started, each beat follows the
 previous one within LATE_TIMEOUT + 1 cycles, or the frame is erased. Units
@@ -297,36 +299,36 @@ once the internal reset has released. PSTRB and PPROT are ignored. A read or
 write of an address not listed returns PSLVERR with PRDATA 0 and changes
 nothing. A write to a read-only register is ignored without error.
 
-=========== =========== ======= ==============================================
-Offset      Name        Access  Contents
-=========== =========== ======= ==============================================
-0x000       ID          RO      0x425A0100: [31:16] 0x425A, [15:8] major
-                                version 1, [7:0] minor version 0
-0x004       BUILD       RO      bit 0: 0 central, 1 distributed
-0x010       DESC_SIZE   RW      [1:0] N code, [16:8] CP
-0x014       DESC_ITER   RW      [2:0] passes, [11:8] blocks, [23:16] user mask
-0x018       DESC_MOD    RW      [2u+1:2u] modulation of user u
-0x01C       DESC_NOISE  RW      [15:0] noise_var
-0x020       DESC_PUSH   WO      any write queues the staged descriptor
-0x024       QUEUE       RO      [2:0] level, [7:4] next slot tag,
-                                [11:8] tag of the oldest queued slot (the next
-                                slot tag when empty), [16] full
-0x028       LATE_TIMEOUT RW     [15:0] cycles, reset value 4096
-0x030       IRQ_STATUS  W1C     one bit per event class, below
-0x034       IRQ_ENABLE  RW      same bits, reset value 0
-0x040       ERR_DESC    RWC     rejected pushes
-0x044       ERR_ANT     RWC     antenna framing errors
-0x048       ERR_CHAN    RWC     channel framing errors
-0x04C       SLOTS_DONE  RWC     retired slots
-0x050+4r    RU_LATE     RWC     late frames of radio unit r (r = 0 to 3)
-0x060+4r    RU_FRAME    RWC     framing errors of radio unit r
-0x080+4u    LLR_SAT     RWC     saturated LLRs of user u
-0x0A0+4u    PIVOT       RWC     pivot clamps of user u
-0x0C0+4u    GAMMA       RO      [17:0] gamma of user u, UQ1.17
-0x0E0+4u    RHO         RO      [15:0] rho of user u, UQ0.16
-0x100       STATUS_TAG  RO      [3:0] block, [7:4] slot tag, [8] valid,
-                                [31:16] update count
-=========== =========== ======= ==============================================
+=========== ============= ======= ==============================================
+Offset      Name          Access  Contents
+=========== ============= ======= ==============================================
+0x000       ID            RO      0x425A0100: [31:16] 0x425A, [15:8] major
+                                  version 1, [7:0] minor version 0
+0x004       BUILD         RO      bit 0: 0 central, 1 distributed
+0x010       DESC_SIZE     RW      [1:0] N code, [16:8] CP
+0x014       DESC_ITER     RW      [2:0] passes, [11:8] blocks, [23:16] user mask
+0x018       DESC_MOD      RW      [2u+1:2u] modulation of user u
+0x01C       DESC_NOISE    RW      [15:0] noise_var
+0x020       DESC_PUSH     WO      any write queues the staged descriptor
+0x024       QUEUE         RO      [2:0] level, [7:4] next slot tag,
+                                  [11:8] tag of the oldest queued slot (the next
+                                  slot tag when empty), [16] full
+0x028       LATE_TIMEOUT  RW      [15:0] cycles, reset value 4096
+0x030       IRQ_STATUS    W1C     one bit per event class, below
+0x034       IRQ_ENABLE    RW      same bits, reset value 0
+0x040       ERR_DESC      RWC     rejected pushes
+0x044       ERR_ANT       RWC     antenna framing errors
+0x048       ERR_CHAN      RWC     channel framing errors
+0x04C       SLOTS_DONE    RWC     retired slots
+0x050+4r    RU_LATE       RWC     late frames of radio unit r (r = 0 to 3)
+0x060+4r    RU_FRAME      RWC     framing errors of radio unit r
+0x080+4u    LLR_SAT       RWC     saturated LLRs of user u
+0x0A0+4u    PIVOT         RWC     pivot clamps of user u
+0x0C0+4u    GAMMA         RO      [17:0] gamma of user u, UQ1.17
+0x0E0+4u    RHO           RO      [15:0] rho of user u, UQ0.16
+0x100       STATUS_TAG    RO      [3:0] block, [7:4] slot tag, [8] valid,
+                                  [31:16] update count
+=========== ============= ======= ==============================================
 
 The staging registers reset to 0 and keep their value after a push, so
 firmware writes only the fields that change.

@@ -45,6 +45,7 @@ set lefs [env_or SYN_LEFS ""]
 set dont_use [env_or SYN_DONT_USE ""]
 set threads [env_or SYN_THREADS 2]
 set out [env_or SYN_OUT build/synth]
+set margin [env_or SYN_MARGIN 0.10]
 
 file mkdir $out
 set_thread_count $threads
@@ -74,6 +75,12 @@ link_design $top
 
 read_sdc $sdc
 
+# gatesyn keeps no margin and trades every spare picosecond for area, while
+# the reports below time wires by fan-out and leave buffers out, so that long
+# adder chains come out some 5% late there. It takes paths between
+# registers as a tenth longer; the reports still time the constraints as given.
+set_layout_estimate -figures [list derate $margin]
+
 set start [clock seconds]
 synthesize
 set elapsed [expr {[clock seconds] - $start}]
@@ -84,6 +91,7 @@ write_netlist $out/$top.v
 set summary [open $out/summary.rpt w]
 puts $summary "top $top"
 puts $summary "synthesize_seconds $elapsed"
+puts $summary "margin $margin"
 close $summary
 
 report_results > $out/results.rpt
@@ -96,3 +104,49 @@ report_cell_usage -flat > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+
+# Setup at data pins only. Before placement the reset nets are unbuffered, so
+# recovery checks at asynchronous pins are left to the timing after layout.
+proc data_endpoints {} {
+  set pins [dict create]
+  foreach pin [all_registers -data_pins] {
+    dict set pins [get_full_name $pin] $pin
+  }
+  foreach cell [get_cells -filter "is_macro==true"] {
+    foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+      if {![get_property $pin is_register_clock]} {
+        dict set pins [get_full_name $pin] $pin
+      }
+    }
+  }
+  foreach port [all_outputs] {
+    dict set pins [get_full_name $port] $port
+  }
+  return [dict values $pins]
+}
+
+set endpoints [data_endpoints]
+set worst 1e30
+set failing 0
+set timed 0
+foreach pin $endpoints {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  incr timed
+  if {$slack < $worst} {
+    set worst $slack
+  }
+  if {$slack < 0} {
+    incr failing
+  }
+}
+set summary [open $out/data_setup.rpt w]
+puts $summary "endpoints [llength $endpoints]"
+puts $summary "timed $timed"
+puts $summary "worst_slack [format %.4f $worst]"
+puts $summary "failing $failing"
+close $summary
+report_checks -to $endpoints -group_path_count 10000000 -slack_max 0 -format end -as_given > $out/data_violators.rpt
+report_checks -to $endpoints -path_count 1 -as_given > $out/data_worst_path.rpt
