@@ -103,6 +103,10 @@ late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``
                                                 ``dist_near_late``
 damaged partial z and G frames                  ``dist_drop_z``, ``dist_drop_g``, ``dist_counts``
 exponent clamp in the combiner                  ``dist_exp_clamp``
+combined z saturating at both ends, with        ``dist_inactive_full``
+inactive users at full scale
+LATE_TIMEOUT at 0xFFFF, frame timer and         ``dist_long_timeout``
+payload gap counter at the top of their range
 lost, early and extra antenna TLAST             ``err_ant_tlast``
 antenna tags ahead, behind, index past count    ``err_ant_tags``
 spurious antenna TLAST in mid-block             ``err_ant_spurious``

@@ -37,6 +37,11 @@ def draw_slot(rng, slot, gain_db):
     gain = np.repeat(10 ** (np.asarray(gain_db, dtype=float) / 20), ru.ANT_PER_RU)
     data.h_true = data.h_true * gain[None, :, None]
     data.h_re, data.h_im = C.quantize(data.h_true, C.H_LIMIT)
+    if slot.get("inactive_full"):
+        for u in range(8):
+            if not (slot["mask"] >> u) & 1:
+                data.h_re[:, :, u] = C.H_LIMIT
+                data.h_im[:, :, u] = -C.H_LIMIT - 1
     data.blocks = [data._block(rng) for _ in range(slot["blocks"])]
     return data
 

@@ -340,6 +340,17 @@ def test_units_return_with_the_last_frame():
         assert nxt.gate == (0, ("z", 1, 1), 0, gen_ru.GATE_GUARD)
 
 
+def test_inactive_users_at_full_scale():
+    case = dict(seed=9, defaults=dict(n=64, cp=8, passes=1, blocks=1, mask=63, mod=0, snr_db=10,
+                                      inactive_full=True), slots=[{}])
+    _, data, _, _, _, res, _ = gen_ru.build(case)
+    from bzmodel import channel as C
+    for u in (6, 7):
+        assert np.all(data[0].h_re[:, :, u] == C.H_LIMIT) and np.all(data[0].h_im[:, :, u] == -C.H_LIMIT - 1)
+    assert not np.all(data[0].h_re[:, :, 0] == C.H_LIMIT)
+    assert not res.blocks[0]["erased"]
+
+
 @pytest.mark.parametrize("path", DIST_CASES, ids=lambda p: os.path.splitext(os.path.basename(p))[0])
 def test_dist_case_files_reproduce(path, tmp_path):
     with open(path) as f:
