@@ -23,24 +23,27 @@ Results
 -------
 
 Every proof but the combiner's is a full proof, either by property-directed
-reachability (abc pdr) or by k-induction at depth 6 (smtbmc with Yices). The
-combiner's task is a bounded model check (abc bmc3) at depth 40. The times are
-the wall-clock seconds of each task in one serial ``make formal`` on the 8-core
-machine, which took 99 s in all (64 s with ``make -j8 formal``) before the
-combiner's task was added. That task took 23 s in a later serial run of all
-seven tasks on the loaded machine.
+reachability (abc pdr) or by k-induction at depth 6 (smtbmc with Yices, or
+Bitwuzla for the sequencer, where Yices did not finish the induction step in
+240 s). The combiner's task is a bounded model check (abc bmc3) at depth 40.
+The times are the wall-clock seconds of each task in one serial ``make formal``
+on the 8-core machine, which took 99 s in all (64 s with ``make -j8 formal``)
+before the sequencer's proof grew and the combiner's task was added. Those two
+times are from later runs on the same machine under a heavy load from other
+jobs, in which the other tasks took four to nineteen times their figures here.
 
-===================== ================ ===================== ======= ================
-Task                  Module           Engine                Kind    Result as run
-===================== ================ ===================== ======= ================
-bz_ctrl_queue@prove   bz_ctrl_queue    abc pdr               full    proved, 10 s
-bz_fifo@depth3        bz_fifo, depth 3 abc pdr               full    proved, 14 s
-bz_fifo@depth4        bz_fifo, depth 4 abc pdr               full    proved, 1 s
-bz_seq@prove          bz_seq           smtbmc, k-induction 6 full    proved, 5 s
-bz_demap_fifo@control bz_demap_fifo    smtbmc, k-induction 6 full    proved, 2 s
-bz_demap_fifo@order   bz_demap_fifo    smtbmc, k-induction 6 full    proved, 62 s
-bz_comb@progress      bz_comb          abc bmc3, depth 40    bounded no failure, 23 s
-===================== ================ ===================== ======= ================
+======================= ================= ======================== ======= ================
+Task                    Module            Engine                   Kind    Result as run
+======================= ================= ======================== ======= ================
+bz_ctrl_queue@prove     bz_ctrl_queue     abc pdr                  full    proved, 10 s
+bz_fifo@depth3          bz_fifo, depth 3  abc pdr                  full    proved, 14 s
+bz_fifo@depth4          bz_fifo, depth 4  abc pdr                  full    proved, 1 s
+bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full    proved, 76 s
+                                          k-induction 6
+bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full    proved, 2 s
+bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full    proved, 62 s
+bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 23 s
+======================= ================= ======================== ======= ================
 
 Forty cycles are enough for skipped and short frames, discards, erasures and
 absent units at every LATE_TIMEOUT from 0 to 3, but not for a frame of full
@@ -79,15 +82,21 @@ level, which moves by push minus pop
 Output held while stalled                        bz_fifo          ``a_f_out_hold``
 A word leaves at its place in line, once and     bz_fifo          ``a_f_track_inside``, ``a_f_track_data``
 unchanged
-z buffers, slots and sbar buffers are taken      bz_seq           ``a_s_take_free``, ``a_s_pick_free``
-from the free pools only
-An owned z buffer, slot or sbar buffer is never  bz_seq           ``a_s_mf_busy``, ``a_s_zb_busy``,
-free and belongs to a live block                                  ``a_s_slot_busy``, ``a_s_sb_busy``
-No two live blocks own the same buffer           bz_seq           ``a_s_zb_pair``, ``a_s_slot_pair``,
-                                                                  ``a_s_sb_pair``
+z buffers, slot parts and sbar parts are taken   bz_seq           ``a_s_take_free``, ``a_s_pick_free``
+from the free pools only, and a part of a split
+buffer only at the N it was split at
+An owned z buffer, slot or sbar part is never    bz_seq           ``a_s_mf_busy``, ``a_s_zb_busy``,
+free, lies in its buffer at the owner's N and                     ``a_s_slot_busy``, ``a_s_sb_busy``
+belongs to a live block
+No two live blocks own the same buffer or part,  bz_seq           ``a_s_zb_pair``, ``a_s_slot_pair``,
+and blocks sharing a physical buffer have one N                   ``a_s_sb_pair``
+No one-port sbar bank is read and written in     bz_seq           ``a_s_sb_port``, ``a_sb_one_access``
+one cycle
 Live contexts run from the oldest to the         bz_seq           ``a_s_ctx_ring``, ``a_s_ctx_count``
 allocation pointer
 Final passes start in block order                bz_seq           ``a_s_final_order``
+No pass starts while an older block of a larger  bz_seq           ``a_s_switch``, ``a_switch_wait``
+N has a pass to issue before its final pass
 IDFT credit at most 64 and equal to issued       bz_seq           ``a_s_credit``, ``a_credit_max``
 minus popped subcarriers
 Beats held match the FIFO state                  bz_demap_fifo    ``a_d_held``
@@ -123,7 +132,9 @@ to retire.
 The sequencer harness ``bz_seq_fv.sv`` keeps its own record of who owns what,
 as the neighbours see it: the z buffers the MF has claimed but not handed over,
 and for every context the z buffer, slot and sbar buffer it holds. It also
-numbers blocks as they are allocated and counts final passes as they start. The
+numbers blocks as they are allocated, counts the passes each block has started
+and counts final passes as they start. The split pools are proved through
+their busy bits and split N, which must match the parts the live blocks hold. The
 scalar unit and the buffer RAMs are replaced by the empty modules in
 ``bz_seq_stubs.sv``, so their outputs are free. Note that this makes the scalar
 done events arbitrary, which only makes the proof stronger for the rules above.
@@ -165,6 +176,8 @@ bz_seq               A block that is not erased hands over a z buffer the MF cla
 bz_seq               A block descriptor has a size code up to N256 and 1 to 4 passes.
 bz_seq               ``dm_pass_done`` names a live context. A final pass is done
                      only after its last z and xbar read, and for the oldest block.
+bz_seq               The demapper never reads and writes one sbar bank in the same
+                     cycle, whatever the handles.
 bz_seq               The IDFT pops only issued subcarriers.
 bz_demap_fifo        The demapper never sends more beats than the FIFO holds (1,280).
 bz_comb              The descriptor queue holds up to four slots, hands the loader and
@@ -201,6 +214,8 @@ bz_ctrl_queue     push accepted when full                        level at most 4
 bz_fifo           output read at the write pointer               tracked word
 bz_seq            release frees the other slot                   free pool helper
 bz_seq            final passes out of block order                final order
+bz_seq            a part of a buffer split at another N taken    sbar pick free
+bz_seq            N-switch wait left out of the issue rule       switch wait
 bz_seq            issue ignores the IDFT credit                  credit at most 64
 bz_demap_fifo     read allowed with a full output buffer         no overwrite
 bz_demap_fifo     wrong beat kept when a word completes          tracked beat

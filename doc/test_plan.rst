@@ -81,6 +81,9 @@ noise_var at its minimum                        ``noise_min``
 singular G, pivot floor                         ``pivot_clamp``, solver unit testbench
 modulation and N change while two blocks        ``slot_switch`` (4 to 1 and 4 to 2 passes)
 iterate
+three blocks iterating in parts of split        ``rate_n64_p4``, ``rate_n128_p4`` of ``make
+buffers, two parts of one sbar bank read and    measure-perf``, with the sequencer checker's
+written in one cycle                            buffer map and one-port assertions
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
@@ -228,8 +231,8 @@ Point                          Not exercised
                                a z buffer or context queue room
 ``bz_mf.v:245``                a block skipped by a tag ahead while the context
                                queue is full
-``bz_seq.v:514``               a DFT write to an iteration slot in the cycle
-                               that its reading pass issues its last subcarrier
+``bz_seq.v:598``               a DFT write for a block in the cycle that its
+                               reading pass issues its last subcarrier
 ``bz_demap_dim.v:296``         an active user whose B mantissa is zero
 ``bz_sol_func.vh:21``          the upper clamp of the 17-bit squared-magnitude
                                sum

@@ -2,5 +2,6 @@
 +incdir+rtl/common
 rtl/seq/bz_seq_scal_lane.v
 rtl/seq/bz_seq_scal.v
+rtl/seq/bz_seq_pool.v
 rtl/seq/bz_seq_bufs.v
 rtl/seq/bz_seq.v
