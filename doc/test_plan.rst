@@ -130,13 +130,16 @@ as a rise of ``irq`` with only the RU_LATE interrupt enabled. In
 first later header is accepted, the interface's bound plus 6 cycles for the
 way from the port to the skew FIFO's head and from RU_LATE to ``irq``. The
 three-absent cases check the interface's first bound from the erase that left
-one unit present. In ``dist_three_absent_hold`` LATE_TIMEOUT is below
+one unit present, with the 8 cycles in which the next frame must be awaited
+added, and the LATE_TIMEOUT + 2 bound from the fourth unit's header of each
+frame that it shows alone. In ``dist_three_absent_hold`` LATE_TIMEOUT is below
 ``18N + 1``, so the fourth unit is still discarding the erased G frame when the
 next frame is awaited. The discard holds that frame's timer, and the fourth
 unit is never counted late. In ``dist_three_absent_flush`` the fourth unit
 dribbles that discard for longer than ``18N + 1`` cycles and LATE_TIMEOUT
 together. The fallback then starts the timer, the next frame must be erased
-no sooner than ``18N + 1 + LATE_TIMEOUT`` cycles after the G frame, the fourth
+``18N + 1 + LATE_TIMEOUT`` to ``8 + 18N + 1 + LATE_TIMEOUT + 3`` cycles after
+the G frame, the fourth
 unit is marked absent as well, and every queued frame is erased at once.
 
 Cover points

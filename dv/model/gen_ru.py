@@ -28,6 +28,10 @@ GATE_GUARD = 40
 # RU_LATE's interrupt bit one cycle later. The interface gives only the latter.
 PORT_SLACK = 6
 
+# The next frame in queue order is awaited within this many cycles of the end
+# or erasure of the frame before it.
+AWAIT_CYCLES = 8
+
 
 def draw_slot(rng, slot, gain_db):
     """Channel and blocks of one slot, with each radio unit's antennas at its own gain."""
@@ -276,8 +280,9 @@ def bound_lines(case, res, opts):
     """Progress bounds to check at the ports, from the interface's rules.
 
     A check names the k-th rise of irq with only RU_LATE enabled. "header"
-    measures it from the first header of the named frame or a later one, for
-    a timer that the case lets start only 18N + 1 cycles after that header.
+    measures it from the first header of the named frame or a later one, the
+    frame being awaited by then. The case lets the timer start either only
+    18N + 1 cycles after that header ("hold") or at the header ("show").
     "rise" measures it from the rise before, when at most one unit is present
     from the cycle after that erase. The frame may go sooner, when the units
     that are present have all shown it, unless the case gives the least wait
@@ -293,13 +298,17 @@ def bound_lines(case, res, opts):
         if bound["from"] == "header":
             frame = bound.get("frame", "g")
             kind, blk = (0, 0) if frame == "g" else (1, int(frame))
+            if bound.get("timer", "hold") == "show":
+                low, high = 0, timeout + 2
+            else:
+                low, high = wait, wait + 3
             lines.append("bound_header %d %d %d %d %d %d" % (
-                res.slots[si].tag, kind, blk, rise, wait, wait + 3 + PORT_SLACK))
+                res.slots[si].tag, kind, blk, rise, low, high + PORT_SLACK))
         elif bound["from"] == "rise":
-            # The marks are set by the earlier erase, so the rule holds from
-            # the next cycle. When the next frame is awaited is not given.
+            # The marks are set by the earlier erase and the next frame is
+            # awaited within AWAIT_CYCLES of it.
             low = {"none": 0, "timeout": timeout, "hold": wait}[bound.get("min", "none")]
-            lines.append("bound_rise %d %d %d" % (rise, low, wait + 3 + 1))
+            lines.append("bound_rise %d %d %d" % (rise, low, AWAIT_CYCLES + wait + 3))
         else:
             raise ValueError("unknown bound {}".format(bound["from"]))
     return lines

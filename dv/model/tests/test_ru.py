@@ -317,16 +317,18 @@ def test_bounds_follow_the_interface_formula(tmp_path):
     case = dict(seed=9, defaults=dict(n=128, cp=8, passes=1, blocks=2, mask=255, mod=0, snr_db=10),
                 slots=[{}, {"n": 64}], ru=dict(late_timeout=900),
                 bounds=[dict(rise=1, **{"from": "header"}, slot=0, frame=1),
+                        dict(rise=5, **{"from": "header"}, slot=1, frame="g", timer="show"),
                         dict(rise=2, **{"from": "rise"}, slot=1),
                         dict(rise=3, **{"from": "rise"}, slot=1, min="timeout"),
                         dict(rise=4, **{"from": "rise"}, slot=1, min="hold")])
     _, _, lines = _timing(tmp_path, case)
     wait = 18 * 128 + 1 + 900
     assert ["bound_header", "0", "1", "1", "1", str(wait), str(wait + 3 + gen_ru.PORT_SLACK)] in lines
+    assert ["bound_header", "1", "0", "0", "5", "0", str(900 + 2 + gen_ru.PORT_SLACK)] in lines
     wait = 18 * 64 + 1 + 900
-    assert ["bound_rise", "2", "0", str(wait + 4)] in lines
-    assert ["bound_rise", "3", "900", str(wait + 4)] in lines
-    assert ["bound_rise", "4", str(wait), str(wait + 4)] in lines
+    assert ["bound_rise", "2", "0", str(8 + wait + 3)] in lines
+    assert ["bound_rise", "3", "900", str(8 + wait + 3)] in lines
+    assert ["bound_rise", "4", str(wait), str(8 + wait + 3)] in lines
 
 
 def test_units_return_with_the_last_frame():
