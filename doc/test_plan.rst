@@ -137,6 +137,15 @@ written in one cycle                            checker's buffer map and one-por
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
+three units absent while the fourth sends,      ``dist_three_absent``, ``dist_three_absent_hold``,
+then their return                               ``dist_three_absent_flush``
+a unit discarding an erased frame for longer    ``dist_discard_hold``
+than ``18N + 1`` cycles while the others show
+a later frame, so that only the ``18N + 1``
+rule starts the awaited frame's timer
+the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
+the ports                                       ``dist_three_absent_hold``,
+                                                ``dist_three_absent_flush``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
@@ -147,6 +156,10 @@ late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``
                                                 ``dist_near_late``
 damaged partial z and G frames                  ``dist_drop_z``, ``dist_drop_g``, ``dist_counts``
 exponent clamp in the combiner                  ``dist_exp_clamp``
+combined z saturating at both ends, with        ``dist_inactive_full``
+inactive users at full scale
+LATE_TIMEOUT at 0xFFFF, frame timer and         ``dist_long_timeout``
+payload gap counter at the top of their range
 lost, early and extra antenna TLAST             ``err_ant_tlast``
 antenna tags ahead, behind, index past count    ``err_ant_tags``
 spurious antenna TLAST in mid-block             ``err_ant_spurious``
@@ -159,6 +172,25 @@ reset in mid-traffic, access right after reset  ``slot_switch@random@6@reset``,
                                                 ``mod_n64@freeze@7@reset``, ``dist_skew@reset``,
                                                 ``dist_drop_g@reset``
 =============================================== ===================================================
+
+The combiner's progress bounds are checked at the ports, where an erase shows
+as a rise of ``irq`` with only the RU_LATE interrupt enabled. In
+``dist_discard_hold`` the awaited frame must be erased between
+``18N + 1 + LATE_TIMEOUT`` and ``18N + 1 + LATE_TIMEOUT + 9`` cycles after the
+first later header is accepted, the interface's bound plus 6 cycles for the
+way from the port to the skew FIFO's head and from RU_LATE to ``irq``. The
+three-absent cases check the interface's first bound from the erase that left
+one unit present, with the 8 cycles in which the next frame must be awaited
+added, and the LATE_TIMEOUT + 2 bound from the fourth unit's header of each
+frame that it shows alone. In ``dist_three_absent_hold`` LATE_TIMEOUT is below
+``18N + 1``, so the fourth unit is still discarding the erased G frame when the
+next frame is awaited. The discard holds that frame's timer, and the fourth
+unit is never counted late. In ``dist_three_absent_flush`` the fourth unit
+dribbles that discard for longer than ``18N + 1`` cycles and LATE_TIMEOUT
+together. The fallback then starts the timer, the next frame must be erased
+``18N + 1 + LATE_TIMEOUT`` to ``8 + 18N + 1 + LATE_TIMEOUT + 3`` cycles after
+the G frame, the fourth
+unit is marked absent as well, and every queued frame is erased at once.
 
 Cover points
 ------------
