@@ -9,6 +9,11 @@ COV_VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal
 	--coverage-line --coverage-user -Irtl/include
 COV_RUN_FLAGS := +verilator+rand+reset+2
 
+# A failed check stops the run before the coverage data is written, so the
+# coverage runs go on past errors and count any error message as a failure.
+COV_RUN_FLAGS += +verilator+error+limit+1000
+COV_RUN_OK = ! grep -q '%Error' $(1) && grep -q "case $(2): PASSED" $(1)
+
 # The C++ of the coverage build has functions large enough to keep the
 # compiler busy for many minutes at -Os, so the build uses -O1.
 COV_CXX_OPT ?= -O1
@@ -42,7 +47,7 @@ $(COV_BUILD)/top-runs/%.dat: $(COV_BUILD)/top/Vbz_tb cov-force | $(TB_STAMPS)
 	@rm -f $@
 	@if [ -f $(TB_BUILD)/gen/$(tb_case).stamp ] && \
 	  $< +verilator+seed+$(tb_seed) $(COV_RUN_FLAGS) $(tb_run_args) +verilator+coverage+file+$@ \
-	  > $(@:.dat=.log) 2>&1 && grep -q "case $(tb_case): PASSED" $(@:.dat=.log); \
+	  > $(@:.dat=.log) 2>&1 && $(call COV_RUN_OK,$(@:.dat=.log),$(tb_case)); \
 	then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \
 	touch $@; echo "$$(cat $(@:.dat=.result)) $* (coverage)"
 
@@ -54,7 +59,7 @@ $(COV_BUILD)/dist-runs/%.dat: $(COV_BUILD)/dist/Vbz_tbd cov-force | $(DIST_STAMP
 	  $< +verilator+seed+$(DIST_SEED) $(COV_RUN_FLAGS) +case_dir=$(DIST_CASES_DIR)/$$name +case=$$name \
 	    +seed=$(DIST_SEED) $(if $(findstring @reset,$*),+reset_test) $(DIST_ARGS_$(call dist_case,$*)) \
 	    +verilator+coverage+file+$@ \
-	  > $(@:.dat=.log) 2>&1 && grep -q "case $$name: PASSED" $(@:.dat=.log); \
+	  > $(@:.dat=.log) 2>&1 && $(call COV_RUN_OK,$(@:.dat=.log),$$name); \
 	then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \
 	touch $@; echo "$$(cat $(@:.dat=.result)) $* (coverage)"
 
