@@ -229,11 +229,11 @@ def prove_one(row, timeout):
     return "survived", "equivalence not proved: " + (proof.stdout + proof.stderr).strip()[-200:]
 
 
-def run_one(row, timeout, waived):
+def run_one(row, timeout, proof_timeout, waived):
     if row["id"] in waived:
         return "waived", ""
     if row["test"].startswith(EQUIVALENT):
-        return prove_one(row, timeout)
+        return prove_one(row, proof_timeout)
     dest = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(dest)
     if not apply(row, dest):
@@ -278,7 +278,7 @@ def run(args):
         print(f"{len(waived)} waivers in {os.path.relpath(WAIVERS, ROOT)}, at most {WAIVER_LIMIT} allowed")
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout, waived), rows))
+        results = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_timeout, waived), rows))
     counts = {}
     for row, (verdict, detail) in zip(rows, results):
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {verdict} {detail}".rstrip())
@@ -307,6 +307,8 @@ def main():
     run_parser.add_argument("--units", nargs="+", required=True)
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600)
+    # The transform proofs take 3 to 7 minutes on a loaded machine
+    run_parser.add_argument("--proof-timeout", type=int, default=1500)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     sub.add_parser("track")
     args = parser.parse_args()
