@@ -45,6 +45,7 @@ set lefs [env_or SYN_LEFS ""]
 set dont_use [env_or SYN_DONT_USE ""]
 set threads [env_or SYN_THREADS 2]
 set out [env_or SYN_OUT build/synth]
+set stages [env_or SYN_STAGES ""]
 
 file mkdir $out
 set_thread_count $threads
@@ -75,7 +76,12 @@ link_design $top
 read_sdc $sdc
 
 set start [clock seconds]
-synthesize
+# The stage folder carries the hints of the equivalence check
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 set elapsed [expr {[clock seconds] - $start}]
 
 write_netlist $out/$top.v
