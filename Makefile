@@ -1,6 +1,8 @@
 # Bronzite-IBDFE build and test entry points
 include tools/tools.mk
 include syn/synth.mk
+include syn/pnr/units.mk
+include tools/pnr.mk
 
 PYTHON ?= python3
 BUILD ?= build

@@ -1,0 +1,29 @@
+# Units laid out one at a time from syn/pnr/config.mk. A unit is named after
+# its top module without the bz_ prefix. The solver is also laid out by its
+# parts, one LDL column and the front and back ends.
+
+PNR_UNITS ?= ctrl chan mf seq solver xform demap comb
+PNR_PARTS := sol_col sol_front sol_back
+
+# Folder of each unit's sources, where it differs from the name
+pnr_dir_sol_col := solver
+pnr_dir_sol_front := solver
+pnr_dir_sol_back := solver
+pnr_dir = $(or $(pnr_dir_$(1)),$(1))
+
+# Source list of a unit: shared blocks, then the unit's own files
+define pnr_sources
++incdir+rtl/include
++incdir+rtl/common
+rtl/common/bz_rst_sync.v
+rtl/common/bz_ram_sp.v
+rtl/common/bz_ram_dp.v
+rtl/common/bz_fifo.v
+rtl/common/bz_recip_table.v
+rtl/common/bz_recip.v
+-f rtl/$(call pnr_dir,$(1))/files.f
+endef
+
+PNR_DIR = $(BUILD)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CHECK := scripts/pnr_check.py
