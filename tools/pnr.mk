@@ -80,7 +80,7 @@ equiv_dir = $(PNR_DIR)/$(1)/equiv
 $(PNR_DIR)/%/equiv/result.txt: $(PNR_DIR)/%/flow/done
 	rm -rf $(@D)
 	mkdir -p $(@D)/in
-	$(SYNTH) ref --top bz_$* --lib $(EQUIV_LIBS) --blackbox $(BZ_MACROS) \
+	$(SYNTH) ref --top bz_$* $(addprefix --blackbox ,$(BZ_MACROS)) \
 	  -o $(@D)/in/ref.v --findings $(@D)/findings.txt -f $(PNR_DIR)/$*/sources.f > $(@D)/ref.log 2>&1 \
 	  || { tail -n 20 $(@D)/ref.log; echo "FAIL reference" > $@; exit 1; }
 	cp $(call pnr_results,$*)/6_final.v $(@D)/in/net.v

@@ -1,0 +1,31 @@
+# Gate-level simulation of the synthesized central netlist in Poppy, with the
+# ASAP7 cell models and our macro models, timing checks off
+
+GL_BUILD := $(BUILD)/gl
+GL_CELLS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(ASAP7_DIR)/verilog/stdcell/empty.v
+GL_NETLIST ?= $(SYN_NETLIST)
+GL_SIM = $(SIM_RUN) -nospecify $(foreach f,$(GL_CELLS),-v $(f)) -f dv/gl/gl.f $(GL_NETLIST)
+GL_SMOKE_SEED ?= 1
+
+.PHONY: gl gl-smoke gl-reset
+
+gl: gl-reset gl-smoke
+
+# From X: no random start state
+gl-reset: $(GL_NETLIST)
+	@mkdir -p $(GL_BUILD)
+	@if $(PNR_TIME) $(GL_SIM) dv/gl/bz_gl_reset_tb.sv $(SIM_TOP_OPT) bz_gl_reset_tb \
+	  > $(GL_BUILD)/reset.log 2>&1 && grep -q "reset from X: PASSED" $(GL_BUILD)/reset.log; \
+	then echo "PASS gl-reset"; else grep "\[gl\]" $(GL_BUILD)/reset.log; echo "FAIL gl-reset"; exit 1; fi
+
+# The smoke case against the model, from a random start like the RTL runs
+GL_SMOKE_ARGS = +case_dir=$(TB_CASES_DIR)/smoke +case=smoke +sink=random +seed=$(GL_SMOKE_SEED) \
+	+cycle_limit=$$($(PYTHON) -c "import json; print(int(json.load(open('$(TB_CASES_DIR)/smoke/meta.json')).get('cycle_limit', 0)))")
+
+gl-smoke: $(GL_NETLIST) $(TB_BUILD)/gen/smoke.stamp
+	@mkdir -p $(GL_BUILD)
+	@if $(PNR_TIME) $(GL_SIM) +incdir+rtl/include -f dv/gl/tb.f $(SIM_TOP_OPT) $(TB_TOP) \
+	  $(SIM_SEED_OPT) $(GL_SMOKE_SEED) $(SIM_RANDOM_INIT_OPT)$(GL_SMOKE_SEED) $(GL_SMOKE_ARGS) \
+	  > $(GL_BUILD)/smoke.log 2>&1 && grep -q "case smoke: PASSED" $(GL_BUILD)/smoke.log; \
+	then echo "PASS gl-smoke"; else tail -n 20 $(GL_BUILD)/smoke.log; echo "FAIL gl-smoke"; exit 1; fi
