@@ -38,6 +38,7 @@ include dv/model/dist.mk
 include dv/unit/solver/unit.mk
 include dv/unit/xform/unit.mk
 include dv/tb/tb.mk
+include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk

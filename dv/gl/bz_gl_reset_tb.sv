@@ -1,0 +1,94 @@
+// Reset of the central netlist from an unknown state
+`timescale 1ns / 1ps
+
+module bz_gl_reset_tb;
+
+  localparam int ResetCycles = 8;
+  localparam int IdleCycles = 400;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always begin
+    #1.042 clk = 1'b1;
+    #1.041 clk = 1'b0;
+  end
+
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+  logic         irq;
+  logic         s_ant_tready;
+  logic         s_chn_tready;
+  logic         m_llr_tvalid;
+  logic [ 63:0] m_llr_tdata;
+  logic [  2:0] m_llr_tid;
+  logic [  8:0] m_llr_tuser;
+  logic         m_llr_tlast;
+
+  // Inputs idle and known, the LLR sink ready
+  bz_central_top u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (1'b0),
+      .penable     (1'b0),
+      .pwrite      (1'b0),
+      .paddr       (12'd0),
+      .pwdata      (32'd0),
+      .pstrb       (4'd0),
+      .pprot       (3'd0),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq),
+      .s_ant_tvalid(1'b0),
+      .s_ant_tready(s_ant_tready),
+      .s_ant_tdata (256'd0),
+      .s_ant_tuser (8'd0),
+      .s_ant_tlast (1'b0),
+      .s_chn_tvalid(1'b0),
+      .s_chn_tready(s_chn_tready),
+      .s_chn_tdata (256'd0),
+      .s_chn_tuser (4'd0),
+      .s_chn_tlast (1'b0),
+      .m_llr_tvalid(m_llr_tvalid),
+      .m_llr_tready(1'b1),
+      .m_llr_tdata (m_llr_tdata),
+      .m_llr_tid   (m_llr_tid),
+      .m_llr_tuser (m_llr_tuser),
+      .m_llr_tlast (m_llr_tlast)
+  );
+
+  wire [5:0] controls = {s_ant_tready, s_chn_tready, m_llr_tvalid, pready, pslverr, irq};
+
+  int unknown_cycles = 0;
+  int first_bad = -1;
+
+  // The reset falls after time zero, so the asynchronous clears see an edge
+  initial begin
+    #0.05;
+    $display("[gl] before reset: controls %b", controls);
+    if (!$isunknown(controls)) $error("[gl] the controls are known before reset, so the run does not start from X");
+    #0.05 rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    for (int cycle = 0; cycle < IdleCycles; cycle++) begin
+      @(negedge clk);
+      if ($isunknown(controls)) begin
+        unknown_cycles++;
+        if (first_bad < 0) begin
+          first_bad = cycle;
+          $display("[gl] cycle %0d after reset: ant_tready %b chn_tready %b llr_tvalid %b pready %b pslverr %b irq %b",
+                   cycle, s_ant_tready, s_chn_tready, m_llr_tvalid, pready, pslverr, irq);
+        end
+      end
+    end
+    if (unknown_cycles == 0) begin
+      $display("[gl] reset from X: PASSED, controls known for %0d cycles after release", IdleCycles);
+    end else begin
+      $error("[gl] reset from X: FAILED, controls unknown in %0d of %0d cycles", unknown_cycles, IdleCycles);
+    end
+    $finish;
+  end
+
+endmodule
