@@ -50,7 +50,7 @@ $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) syn/pnr/repor
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
 	  finish > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
-	git rev-parse HEAD > $(call pnr_flow_dir,$*)/rtl_commit
+	git log -1 --format=%H -- rtl > $(call pnr_flow_dir,$*)/rtl_commit
 	touch $@
 
 # The check is run on every call and fails the target on any miss
@@ -81,7 +81,8 @@ $(PNR_DIR)/%/equiv/result.txt: $(PNR_DIR)/%/flow/done
 	rm -rf $(@D)
 	mkdir -p $(@D)/in
 	$(SYNTH) ref --top bz_$* $(addprefix --blackbox ,$(BZ_MACROS)) \
-	  -o $(@D)/in/ref.v --findings $(@D)/findings.txt -f $(PNR_DIR)/$*/sources.f > $(@D)/ref.log 2>&1 \
+	  -o $(@D)/in/ref.v --findings $(@D)/findings.txt -f $(PNR_DIR)/$*/sources.f \
+	  $(wildcard rtl/common/macros/*.v) > $(@D)/ref.log 2>&1 \
 	  || { tail -n 20 $(@D)/ref.log; echo "FAIL reference" > $@; exit 1; }
 	cp $(call pnr_results,$*)/6_final.v $(@D)/in/net.v
 	cp -r $(PNR_DIR)/$*/synth/stages $(@D)/in/st
