@@ -12,7 +12,7 @@ pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/bz_$(1)/base
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/bz_$(1)/base
 pnr_logs = $(PNR_DIR)/$(1)/flow/logs/asap7/bz_$(1)/base
 
-.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS))
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)) $(addprefix pnr-signoff-,$(PNR_UNITS) $(PNR_PARTS))
 .SECONDARY:
 
 # Source list of one unit
@@ -38,7 +38,7 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/sources.f $(SYN_RTL) $(SYN_SDC) $(SYN
 
 # Layout from the netlist to GDS. The flow is started afresh, because it
 # would otherwise redo synthesis from the Verilog sources.
-$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) syn/pnr/report.tcl $(SYN_SDC)
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(SYN_SDC)
 	rm -rf $(call pnr_flow_dir,$*)
 	mkdir -p $(call pnr_flow_dir,$*)
 	cd $(call pnr_flow_dir,$*) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
@@ -52,6 +52,18 @@ $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) syn/pnr/repor
 	  finish > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 	git log -1 --format=%H -- rtl > $(call pnr_flow_dir,$*)/rtl_commit
 	touch $@
+
+# Sign-off figures again from a finished layout, after a change of the report
+$(addprefix pnr-signoff-,$(PNR_UNITS) $(PNR_PARTS)): pnr-signoff-%: $(PNR_DIR)/%/flow/done
+	CORNERS="WC BC" \
+	WC_LIB_FILES="$(PNR_WC_LIBS)" \
+	BC_LIB_FILES="$(PNR_BC_LIBS)" \
+	RESULTS_DIR=$(call pnr_results,$*) \
+	REPORTS_DIR=$(call pnr_reports,$*) \
+	$(PNR) -no_init -exit syn/pnr/signoff.tcl > $(PNR_DIR)/$*/signoff.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/signoff.log; exit 1; }
+	$(PYTHON) $(PNR_CHECK) --unit $* --reports $(call pnr_reports,$*) --logs $(call pnr_logs,$*) \
+	  --commit $(call pnr_flow_dir,$*)/rtl_commit --out $(PNR_DIR)/$*/check.txt
 
 # The check is run on every call and fails the target on any miss
 $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)): pnr-%: $(PNR_DIR)/%/flow/done
