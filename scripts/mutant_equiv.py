@@ -10,7 +10,9 @@
 # the relation holds, so the step carries it over every later cycle and the
 # proof is complete. Reset is a free input of the step, so a reset at any time
 # is covered. RAM wrappers are cut out and their read data shared, which is
-# sound because both copies must also drive the same RAM inputs.
+# sound because both copies must also drive the same RAM inputs. Where the
+# mutated logic drives no output and no next state, the two copies are equal
+# once unread logic is removed, and that alone is the proof.
 
 import argparse
 import json
@@ -50,6 +52,15 @@ PROOFS = {
         "relation": "G(dm_lam_left_big_s7) == M(dm_lam_left_big_s7) || "
                     "(G(dm_lam_left_amt_s7) == 10'd20 && G(dm_lam_left_big_s7) && !M(dm_lam_left_big_s7))",
     },
+    "M19": {
+        "top": "bz_solver",
+        "lists": ["rtl/common/files.f", "rtl/solver/files.f"],
+        # The slot is constant in both copies, so no flip-flop is free
+        "free": [],
+        "relation": "1'b1",
+        # The solver's generate loops take the default reader over ten minutes
+        "reader": "slang",
+    },
 }
 
 
@@ -85,9 +96,14 @@ def prepare(side, tree, proof, out):
     # Relative paths, so that names derived from them match in both copies
     flags = " ".join("-I" + d for d in dict.fromkeys(incdirs))
     reads = []
-    for path in dict.fromkeys(files):
-        lib = "-lib " if path in RAMS else ""
-        reads.append(f"read_verilog -sv {lib}{flags} {path}")
+    if proof.get("reader") == "slang":
+        # slang flattens as it reads, so the unit must hold no RAM wrapper
+        sources = " ".join(path for path in dict.fromkeys(files) if path not in RAMS)
+        reads.append(f"read_slang {flags} --top {proof['top']} {sources}")
+    else:
+        for path in dict.fromkeys(files):
+            lib = "-lib " if path in RAMS else ""
+            reads.append(f"read_verilog -sv {lib}{flags} {path}")
     keep = " ".join(f"w:{escape(name).strip()}" for name in proof["free"])
     script = "\n".join(reads + [
         f"hierarchy -top {proof['top']}",
@@ -110,12 +126,16 @@ def prepare(side, tree, proof, out):
         f"rename {proof['top']} {side}",
         f"write_rtlil {out}.il",
         f"write_json {out}.json",
+        # the same copy under one name, without what drives no output or next state
+        f"rename {side} unit",
+        "opt_clean -purge",
+        f"write_rtlil {out}.clean.il",
     ])
     with open(out + ".ys", "w") as handle:
         handle.write(script + "\n")
     log = open(out + ".log", "w")
-    return subprocess.run(["yosys", "-q", "-s", out + ".ys"], cwd=tree, stdout=log,
-                          stderr=subprocess.STDOUT).returncode
+    return subprocess.Popen(["yosys", "-q", "-s", out + ".ys"], cwd=tree, stdout=log,
+                            stderr=subprocess.STDOUT)
 
 
 def ports(path, name):
@@ -184,10 +204,20 @@ def prove(mutant_id, build, timeout):
         print(f"{mutant_id}: line changed since the draw")
         return 1
 
+    # The two copies build side by side, on two cores
+    jobs = {side: prepare(side, trees[side], proof, os.path.join(work, side))
+            for side in ("gold", "gate")}
     for side in ("gold", "gate"):
-        if prepare(side, trees[side], proof, os.path.join(work, side)) != 0:
+        if jobs[side].wait() != 0:
             print(f"{mutant_id}: the {side} copy does not build, see {work}/{side}.log")
             return 1
+    # A mutant whose change drives nothing leaves the cleaned copies identical
+    with open(os.path.join(work, "gold.clean.il")) as gold_file, \
+            open(os.path.join(work, "gate.clean.il")) as gate_file:
+        if gold_file.read() == gate_file.read():
+            print(f"{mutant_id} {proof['top']}: PASS (identical once unread logic is removed)")
+            return 0
+
     # Wires that merely alias a mutated flip-flop get their own ports too
     with open(os.path.join(work, "gold.il")) as handle:
         text = handle.read()
