@@ -8,7 +8,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-SECTIONS = ("design", "timing", "end")
+SECTIONS = ("design", "timing", "internal", "end")
 
 
 class ReportError(Exception):
@@ -25,12 +25,16 @@ def read_signoff(path):
         (r"design (\w+)", "design"),
         (r"(cells|macros|unrouted_nets) (\d+)", "count"),
         (r"area_um2 (-?[\d.]+)", "area"),
-        (r"(setup|hold)_(slack|tns)_ps (\w+) (-?[\d.]+|-?inf)", "timing"),
+        (r"(setup|hold)_(slack|tns)_ps (\w+) (-?[\d.]+)", "timing"),
+        (r"(setup|hold)_slack_ps (\w+) (-?[\d.]+|none)", "internal"),
     ]
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
+            in_internal = bool(sections) and sections[-1] == "internal"
             for pattern, kind in patterns:
+                if in_internal and kind == "timing" or not in_internal and kind == "internal":
+                    continue
                 match = re.fullmatch(pattern, line)
                 if match:
                     break
@@ -44,6 +48,9 @@ def read_signoff(path):
                 fields[match.group(1)] = int(match.group(2))
             elif kind == "area":
                 fields["area"] = float(match.group(1))
+            elif kind == "internal":
+                check, corner, value = match.groups()
+                fields[f"internal_{check}_{corner}"] = None if value == "none" else float(value)
             else:
                 check, figure, corner, value = match.groups()
                 fields[f"{check}_{figure}_{corner}"] = float(value)
@@ -51,6 +58,7 @@ def read_signoff(path):
         raise ReportError(f"{path}: sections {sections}, expected {list(SECTIONS)}")
     needed = ["design", "cells", "macros", "unrouted_nets", "area"]
     needed += [f"{c}_{f}_{k}" for c in ("setup", "hold") for f in ("slack", "tns") for k in CORNERS]
+    needed += [f"internal_{c}_{k}" for c in ("setup", "hold") for k in CORNERS]
     missing = [name for name in needed if name not in fields]
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
@@ -84,6 +92,10 @@ def check_unit(args):
         for check in ("setup", "hold"):
             if fields[f"{check}_slack_{corner}"] < 0:
                 misses.append(f"{check} slack {fields[f'{check}_slack_{corner}']} ps at {corner}")
+    internal = [fields[f"internal_{c}_{k}"] for c in ("setup", "hold") for k in CORNERS]
+    if misses and not fields["unrouted_nets"] and not fields["drc"] and \
+            all(value is None or value >= 0 for value in internal):
+        misses.append("between registers every path meets, so only port paths miss")
     fields["verdict"] = "FAIL: " + "; ".join(misses) if misses else "PASS"
     with open(args.out, "w") as handle:
         json.dump(fields, handle, indent=1)

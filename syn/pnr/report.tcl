@@ -46,6 +46,22 @@ foreach corner $::env(CORNERS) {
     puts $out "${check}_tns_ps $corner [format %.1f $tns]"
   }
 }
+
+# The same between registers alone, to tell port paths from internal ones
+puts $out "section internal"
+set registers [all_registers]
+set data_pins [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check way} {setup max hold min} {
+    set paths [find_timing_paths -from $registers -to $data_pins -path_delay $way \
+      -scenes $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $out "${check}_slack_ps $corner none"
+    } else {
+      puts $out "${check}_slack_ps $corner [format %.1f [get_property [lindex $paths 0] slack]]"
+    }
+  }
+}
 puts $out "section end"
 close $out
 

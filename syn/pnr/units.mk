@@ -27,3 +27,7 @@ endef
 PNR_DIR = $(BUILD)/pnr
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CHECK := scripts/pnr_check.py
+
+# Corner libraries of the sign-off report, as the flow reads them
+PNR_WC_LIBS = $(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)
+PNR_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_SS_LIBS)) $(BZ_MACRO_LIBS)
