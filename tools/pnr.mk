@@ -16,7 +16,7 @@ pnr_logs = $(PNR_DIR)/$(1)/flow/logs/asap7/bz_$(1)/base
 .SECONDARY:
 
 # Source list of one unit
-$(PNR_DIR)/%/sources.f: syn/pnr/units.mk
+$(PNR_DIR)/%/sources.f: | syn/pnr/units.mk
 	$(shell mkdir -p $(@D))$(file > $@,$(call pnr_sources,$*))
 
 # Unit synthesis at the slow corner, keeping the stages for the equivalence hints
