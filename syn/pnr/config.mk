@@ -20,7 +20,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-export CORE_UTILIZATION ?= 45
+# The solver parts pass wide buses through their ports (21,000 pins on a
+# column), so their dies are sized by the pin count, about ten pins a micron
+# of edge. The sequencer is mostly register files, whose pins line one edge.
+# At 45 % the placer packed them two microns apart and the router left 1,918
+# violations at those edges, so its die is drawn larger.
+ifeq ($(BZ_UNIT),bz_sol_col)
+export DIE_AREA = 0 0 560 560
+export CORE_AREA = 5 5 555 555
+else ifeq ($(BZ_UNIT),bz_sol_front)
+export DIE_AREA = 0 0 300 300
+export CORE_AREA = 5 5 295 295
+else ifeq ($(BZ_UNIT),bz_seq)
+export CORE_UTILIZATION = 25
+else
+export CORE_UTILIZATION = 45
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
