@@ -101,7 +101,8 @@ mf_h_rd_addr                  11     word k*8+g
 chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
                                      antenna a at [24a+23:24a] as {Q12, I12}
 mf_gexp_rd_en                 1      exponent read
-mf_gexp_rd_buf, mf_gexp_rd_addr 2, 8
+mf_gexp_rd_buf                2      exponent buffer
+mf_gexp_rd_addr               8      exponent address
 chan_gexp_rd_data             4      next cycle
 mf_plane_release              1      pulse: last block of a slot left the MF
 mf_plane_release_idx          1
@@ -134,6 +135,54 @@ mf_blk_valid                  1      pulse: a block is complete (or erased)
 mf_blk_ctx                    71     block context (BZ_C_* fields)
 mf_blk_zbuf                   2      its z buffer (don't care when erased)
 ============================= ====== ==============================================
+
+Radio-unit combiner
+-------------------
+
+In the distributed build ``bz_comb`` takes the place of the channel unit's
+front end and of the matched filter. Each radio unit has a lane
+(``bz_comb_lane``) with a 32-beat skew FIFO and a head register behind it. The
+lane compares the header at its head with two cursors, the loader's slot for G
+frames and the ingress slot and block for z frames, and reports whether it
+shows the awaited frame (hit), a later one (past), or one to discard by
+itself. A frame is awaited from the first cycle in which a lane shows it or a
+later one, or in which at most one unit is not marked absent. The alignment
+then waits, popping all four lanes in lockstep once they all show the frame,
+or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
+a later frame or is absent. The timer starts under the rules of the interface
+specification. Its hold during a discard looks at each lane's discard flag,
+and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
+and payload-gap counters are compared on their next values, so the expiry
+decision starts from flops.
+
+The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
+stages:
+
+===== ============================================================================
+Stage Work
+===== ============================================================================
+1     the beat of the four units and each unit's previous beat
+2     the up to four fields that end in this beat, cut from the two beats, and
+      at the first beat of a subcarrier ``E(k)`` and the four shifts
+      ``E(k) - e_r(k)``
+3     each value doubled and shifted right, z reads its subcarrier's G exponent
+4     round half up
+5     sum of the four units, 20 bits
+6     G: sum times ``2^E(k)``, saturated to 33 bits. z: shifted by
+      ``s + 1 - E(k)``, saturated when shifted left
+7     every value is stored at its place in the subcarrier, z rounded and
+      saturated to 18 bits
+===== ============================================================================
+
+A field spans at most two beats, so the G diagonals (17 bits), the G
+off-diagonal parts and the z parts (18 bits) are cut from the current and
+previous beat by a multiplexer on the beat index. A subcarrier's 64 G values
+leave stage 7 together with its index, and ``bz_chan_norm`` takes them at 33
+bits (``NORM_ACC_W``). Its 16 z values are written as one z buffer word. The
+saturation loses nothing, because at ``s = 15`` any entry of 2^32 or more
+already gives a saturated mantissa. G sums leave seven cycles after the
+subcarrier's last beat, and the loader reports the slot once the last
+subcarrier has been written.
 
 Pass pipeline
 -------------
@@ -284,6 +333,26 @@ The scalars follow the design specification's per-pass scalars: ``Lu`` for the
 next pass from ``dm_rho``, ``IG`` and ``B`` of the current pass from
 ``sol_t_sum`` and the pass's own ``rho``.
 
+The scalar unit ``bz_seq_scal`` has one lane per user (``bz_seq_scal_lane``),
+each with its own ``bz_recip``, and the eight lanes run in step. We form
+``Q = 2^16 - rnd(rho^2, 16)`` when ``dm_rho`` arrives and keep it per context,
+so nothing of ``B`` waits for ``rho`` once the solver's sums are in. In the
+cycle of ``sol_t_valid`` each lane rounds ``T`` into ``Gm`` and ``Gc``. The
+next cycle multiplies ``Q`` by ``Gc`` and normalizes ``Gm``, and the reciprocal
+then takes ``norm(Gm)`` and ``norm(Q Gc)`` in two consecutive cycles. Each
+result gets one product behind it, by ``sqrt 2`` for ``IG`` and by ``Gm`` for
+``B``. The product of ``B`` with ``BCONST`` shares its stage with the
+normalization and the clamp and writes the context register directly. Every
+product of 17 by 17 bits is the only multiplier in its stage.
+
+The done pulse comes with the write of ``B``, so the context reads ready 10
+cycles after ``sol_t_valid``. ``Lu`` uses
+the same reciprocals in any cycle that ``IG`` and ``B`` leave free. It waits at
+most two cycles, and the next pass's loading is in place 14 to 16 cycles after
+``dm_rho_valid``. A lane keeps a job's operands in registers between its stages
+because sums, and likewise rho values, arrive at least a pass apart. The bound
+checker asserts that spacing and the fixed turnaround.
+
 Latencies and buffers
 ---------------------
 
@@ -297,13 +366,12 @@ Solver, input to last e        160        143
 IDFT beyond its last input     35         32
 Demapper                       20         20
 DFT beyond its last input      35         31
-Scalars after the solver sum   10         36
+Scalars after the solver sum   10         10
 ============================== ========== ==========
 
-The scalar path exceeds its budget because it runs eight users through one
-reciprocal. Most of it overlaps the IDFT latency, and a frame whose scalars are
-late waits at the demapper input. The full-load run keeps its input and solver
-targets with it.
+The scalars of a pass are ready well before the IDFT's first output of the
+pass, which needs the pass's last correction, so a frame does not wait for
+them at the demapper input.
 
 ============================== ===================================================
 Buffer                         Size
@@ -312,8 +380,8 @@ LLR FIFO                       1,280 beats, in 320 words of four beats. A final
                                pass at N = 256 and 256-QAM reserves up to 1,042.
 IDFT input buffer              64 subcarriers
 Antenna input buffer           16 beats
-Radio-unit skew FIFOs          32 beats each, enough for the combiner's slot
-                               turnaround at line rate
+Radio-unit skew FIFOs          32 beats and a head register each, enough for
+                               the combiner's slot turnaround at line rate
 ============================== ===================================================
 
 Top level

@@ -5,7 +5,8 @@ The detector is checked against the transaction-level model at three levels.
 The model's own tests hold its integer operators equal to the vector path and
 pass 1 equal to MMSE. The solver and the transform engine, the two hardest
 units, have testbenches of their own with vectors from scipy.linalg and
-numpy.fft. Everything else is tested at the ports of the two builds, where the
+numpy.fft, and so does the sequencer's scalar unit, with vectors from the
+model. Everything else is tested at the ports of the two builds, where the
 model gives the expected LLRs, gamma, rho and counters of every case. The SVA
 checkers of ``dv/checkers`` are bound in every run, and any failed assertion
 fails the run.
@@ -17,9 +18,14 @@ Testbenches
 Testbench           Target                 Checks
 =================== ====================== ===============================================
 model tests         ``make test-model``    operators, pass 1 against MMSE, LDL^H error
-                                           bound, rho range, case generation
+                                           bound, rho range, radio-unit frames and
+                                           combiner, case generation
 ``dv/unit/solver``  ``make test-solver``   solver and reciprocal against scipy.linalg
-                                           and the model, pivot floor
+                                           and the model, pivot floor, the RTL's D
+                                           and L of every column against the model
+                                           and within the LDL^H error bound
+``dv/unit/scal``    ``make test-scal``     per-pass scalars against the model, with rho
+                                           and sums of other handles in the same cycles
 ``dv/unit/xform``   ``make test-xform``    IDFT and DFT at N = 64, 128 and 256 against
                                            numpy.fft and the scaling schedule
 ``bz_tb``           ``make test-top``      central build, every case not named ``dist_``
@@ -47,7 +53,10 @@ per-user modulations and partial masks          ``mixed``, ``mod_n256``
 two to four passes                              ``multipass``, ``weak_user``, ``mask_zero``,
                                                 ``throughput``
 full load, no input backpressure, latency       ``throughput`` (``ready`` sink, spread antenna
-                                                blocks, 12,000-cycle latency limit)
+                                                blocks, 12,000-cycle latency limit), and
+                                                ``dist_paced`` of ``make measure-perf-dist``
+                                                (radio units paced at the block period, slots
+                                                of 4, 5 and 14 blocks)
 slot switches changing N, modulations, mask     ``slot_switch``, ``mod_n64``, ``err_chn_ahead``
 and passes while blocks iterate
 status registers, gamma and rho per user        every case (read after each block)
@@ -73,6 +82,11 @@ iterate
 backpressure freezing a pass midway             ``multipass@freeze@3``, ``mod_n128@freeze@4``
 radio-unit stream that never arrives            ``dist_silent_unit``, ``dist_absent``,
                                                 ``dist_absent_early``
+every unit missing the first frame while one    ``dist_skip_first``
+unit has sent nothing since reset
+partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
+subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
+differing between units
 radio unit stopping inside a frame              ``dist_stall``
 late and nearly late radio-unit frames          ``dist_late_z``, ``dist_late_g``,
                                                 ``dist_near_late``

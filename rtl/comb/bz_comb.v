@@ -1,12 +1,13 @@
 // Radio-unit combiner of the distributed build.
 // Four lanes buffer their streams and classify each frame header against the
 // loader cursor (G frames) and the ingress cursor (z frames). The first lane
-// to show the next frame in queue order starts the late timer, the four are
-// popped in lockstep once they all show it, and a frame that is late, short or
-// long is erased, with the other lanes' copies discarded through TLAST. A unit
-// that missed a frame is not waited for until it sends again. Summed G goes
-// to the shared normalize path, summed z into the sequencer's z buffers, and
-// every block is handed over in order, erased or not.
+// to show the next frame in queue order or a later one starts the late timer,
+// the four are popped in lockstep once they all show it, and a frame that is
+// late, short or long is erased, with the other lanes' copies discarded
+// through TLAST. A unit that missed a frame is not waited for until it sends
+// again. Summed G goes to the shared normalize path, summed z into the
+// sequencer's z buffers, and every block is handed over in order, erased or
+// not.
 module bz_comb (
     clk,
     rst_n,
@@ -127,17 +128,17 @@ module bz_comb (
   reg [1:0] comb_in_state_q;
   reg [BZ_TAG_W-1:0] comb_in_tag_q;
   reg [BZ_BLK_W-1:0] comb_in_blk_q;
+  reg [BZ_BLK_W-1:0] comb_in_nblk_q;
 
   wire comb_ld_open = (comb_ld_state_q == COMB_LD_OPEN);
   wire comb_in_open = (comb_in_state_q == COMB_IN_OPEN);
   wire [1:0] comb_in_ncode = ctrl_in_desc[BZ_D_NCODE_LSB+:2];
-  wire [BZ_BLK_W-1:0] comb_in_nblk = ctrl_in_desc[BZ_D_NBLK_LSB+:BZ_BLK_W];
+  wire [BZ_BLK_W-1:0] comb_in_nblk = comb_in_nblk_q;
   wire comb_in_last_blk = (comb_in_blk_q == comb_in_nblk - 1'b1);
 
   // Lanes
   reg [BZ_NRU-1:0] comb_lane_pop;
   reg [BZ_NRU-1:0] comb_lane_drop;
-  wire [BZ_NRU*BZ_RU_EXP_W-1:0] comb_lane_exp;
   wire [BZ_NRU-1:0] comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_lane_g_past;
   wire [BZ_NRU-1:0] comb_lane_z_hit;
@@ -147,6 +148,7 @@ module bz_comb (
   wire [BZ_NRU*BZ_RU_W-1:0] comb_lane_data;
   wire [BZ_NRU-1:0] comb_lane_last;
   wire [BZ_NRU-1:0] comb_lane_bad;
+  wire [BZ_NRU-1:0] comb_lane_discarding;
 
   generate
     for (gr = 0; gr < BZ_NRU; gr = gr + 1) begin : g_lane
@@ -165,7 +167,6 @@ module bz_comb (
           .lane_in_nblk(comb_in_nblk),
           .lane_pop(comb_lane_pop[gr]),
           .lane_drop(comb_lane_drop[gr]),
-          .lane_exp(comb_lane_exp[gr*BZ_RU_EXP_W+:BZ_RU_EXP_W]),
           .lane_g_hit(comb_lane_g_hit[gr]),
           .lane_g_past(comb_lane_g_past[gr]),
           .lane_z_hit(comb_lane_z_hit[gr]),
@@ -174,7 +175,8 @@ module bz_comb (
           .lane_pay_valid(comb_lane_pay_valid[gr]),
           .lane_data(comb_lane_data[gr*BZ_RU_W+:BZ_RU_W]),
           .lane_last(comb_lane_last[gr]),
-          .lane_bad(comb_lane_bad[gr])
+          .lane_bad(comb_lane_bad[gr]),
+          .lane_discarding(comb_lane_discarding[gr])
       );
     end
   endgenerate
@@ -183,11 +185,12 @@ module bz_comb (
   reg [1:0] comb_al_state_q;
   reg comb_al_kind_z_q;
   reg [BZ_CNT_W-1:0] comb_al_timer_q;
+  reg comb_timeout_q;
+  reg [COMB_AGE_W-1:0] comb_age_q;
+  reg comb_aged_q;
+  reg comb_go_q;
   reg comb_all_hit_q;
   reg [BZ_NRU-1:0] comb_absent_q;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_exp_q;
-  reg [BZ_RU_EXP_W-1:0] comb_emax_q;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_shift_q;
   reg [COMB_J_W-1:0] comb_j_q;
   reg [COMB_K_W-1:0] comb_k_q;
   reg [BZ_NRU*BZ_CNT_W-1:0] comb_gap_q;
@@ -205,18 +208,49 @@ module bz_comb (
   // loader slot's G frame once the ingress has caught up with it. An early
   // header from a unit that skipped ahead must not open a frame, or the units
   // still on time would be counted late for it.
+  //
+  // The next frame is awaited once a unit has reached or passed it, or once at
+  // most one unit is not absent, since that unit alone can then be late.
+  wire [BZ_NRU-1:0] comb_present = ~comb_absent_q;
+  wire comb_few_present = ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
   wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
-  wire comb_z_cand = comb_in_open && (|(comb_lane_z_hit | comb_lane_z_past));
-  wire comb_g_cand = comb_g_next && (|(comb_lane_g_hit | comb_lane_g_past));
+  wire comb_z_cand = comb_in_open && ((|(comb_lane_z_hit | comb_lane_z_past)) || comb_few_present);
+  wire comb_g_cand = comb_g_next && ((|(comb_lane_g_hit | comb_lane_g_past)) || comb_few_present);
   wire [BZ_NRU-1:0] comb_hit = comb_al_kind_z_q ? comb_lane_z_hit : comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_past = comb_al_kind_z_q ? comb_lane_z_past : comb_lane_g_past;
   wire comb_all_hit = &comb_hit;
+
+  // Timer start. A unit that shows the frame starts it at once. A unit ahead
+  // starts it only while no lane is discarding, because the others may still
+  // be draining a frame that a late unit skipped, and in any case once a
+  // whole G frame's time has passed. A lone unit that is not absent starts it
+  // too. Once started the timer runs until the frame starts or is erased, so
+  // a unit that stays silent cannot hold the others back.
+  reg [COMB_AGE_W-1:0] comb_age_max;
+
+  always @(*) begin
+    case (comb_al_kind_z_q ? comb_in_ncode : comb_ld_ncode_q)
+      BZ_N64:  comb_age_max = COMB_AGE_N64;
+      BZ_N128: comb_age_max = COMB_AGE_N128;
+      default: comb_age_max = COMB_AGE_N256;
+    endcase
+  end
+
+  wire comb_any_past = |comb_past;
+  wire comb_discarding = |comb_lane_discarding;
+  wire comb_timer_go = comb_go_q || (comb_al_timer_q != {BZ_CNT_W{1'b0}}) || (|comb_hit) ||
+      (comb_any_past && !comb_discarding) || comb_aged_q || comb_few_present;
+
+  // The same start, seen in the idle cycle that opens the wait
+  wire comb_idle_go = comb_z_cand ?
+      ((|comb_lane_z_hit) || ((|comb_lane_z_past) && !comb_discarding) || comb_few_present) :
+      ((|comb_lane_g_hit) || ((|comb_lane_g_past) && !comb_discarding) || comb_few_present);
 
   // A lane that shows a later frame will never send this one, and an absent
   // lane is not waited for, so once every lane is one of these or shows the
   // frame, the frame is late without waiting for the timer.
   wire comb_settled = &(comb_hit | comb_past | comb_absent_q);
-  wire comb_timeout = (comb_al_timer_q >= ctrl_late_timeout);
+  wire comb_timeout = comb_timeout_q;
   wire comb_zb_ok = ctrl_in_erased || comb_spare_valid_q || seq_zb_free;
   wire comb_res_ok = !comb_al_kind_z_q || (comb_ctxq_in_ready && comb_zb_ok);
   wire comb_start = comb_al_wait && comb_all_hit && comb_all_hit_q && comb_res_ok;
@@ -224,19 +258,16 @@ module bz_comb (
   wire comb_expire = comb_al_wait && !comb_all_hit && (comb_timeout || comb_settled) &&
       (!comb_al_kind_z_q || comb_ctxq_in_ready);
 
-  // Frame exponent
-  reg [BZ_RU_EXP_W-1:0] comb_emax;
-  reg [BZ_NRU*BZ_RU_EXP_W-1:0] comb_shift;
+  // The timer saturates. Every wait starts from idle, which clears it.
+  reg [BZ_CNT_W-1:0] comb_al_timer_next;
 
   always @(*) begin
-    comb_emax = {BZ_RU_EXP_W{1'b0}};
-    for (r = 0; r < BZ_NRU; r = r + 1) begin
-      if (comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W] > comb_emax) begin
-        comb_emax = comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W];
-      end
-    end
-    for (r = 0; r < BZ_NRU; r = r + 1) begin
-      comb_shift[r*BZ_RU_EXP_W+:BZ_RU_EXP_W] = comb_emax - comb_exp_q[r*BZ_RU_EXP_W+:BZ_RU_EXP_W];
+    if (!comb_al_wait || !comb_timer_go) begin
+      comb_al_timer_next = {BZ_CNT_W{1'b0}};
+    end else if (&comb_al_timer_q) begin
+      comb_al_timer_next = comb_al_timer_q;
+    end else begin
+      comb_al_timer_next = comb_al_timer_q + 1'b1;
     end
   end
 
@@ -259,13 +290,24 @@ module bz_comb (
   wire [BZ_NRU-1:0] comb_len_err = {BZ_NRU{comb_frame_end}} &
       (comb_lane_last ^ {BZ_NRU{comb_at_last}});
 
-  // Payload gaps
+  // Payload gaps, compared on their next value like the timer
+  reg [BZ_NRU*BZ_CNT_W-1:0] comb_gap_next;
+  reg [BZ_NRU-1:0] comb_gap_over_next;
+  reg [BZ_NRU-1:0] comb_gap_over_q;
   reg [BZ_NRU-1:0] comb_gap_late;
 
   always @(*) begin
     for (r = 0; r < BZ_NRU; r = r + 1) begin
-      comb_gap_late[r] = comb_al_pay && !comb_lane_pay_valid[r] &&
-          (comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] >= ctrl_late_timeout);
+      if (!comb_al_pay || comb_lane_pay_valid[r]) begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = {BZ_CNT_W{1'b0}};
+      end else if (&comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W]) begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W];
+      end else begin
+        comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] = comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] + 1'b1;
+      end
+      comb_gap_over_next[r] = comb_start ? (ctrl_late_timeout == {BZ_CNT_W{1'b0}}) :
+          (comb_gap_next[r*BZ_CNT_W+:BZ_CNT_W] >= ctrl_late_timeout);
+      comb_gap_late[r] = comb_al_pay && !comb_lane_pay_valid[r] && comb_gap_over_q[r];
     end
   end
 
@@ -294,14 +336,16 @@ module bz_comb (
       comb_al_state_q <= COMB_AL_IDLE;
       comb_al_kind_z_q <= 1'b0;
       comb_al_timer_q <= {BZ_CNT_W{1'b0}};
+      comb_timeout_q <= 1'b0;
+      comb_age_q <= {COMB_AGE_W{1'b0}};
+      comb_aged_q <= 1'b0;
+      comb_go_q <= 1'b0;
       comb_all_hit_q <= 1'b0;
       comb_absent_q <= {BZ_NRU{1'b0}};
-      comb_exp_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
-      comb_emax_q <= {BZ_RU_EXP_W{1'b0}};
-      comb_shift_q <= {(BZ_NRU * BZ_RU_EXP_W) {1'b0}};
       comb_j_q <= {COMB_J_W{1'b0}};
       comb_k_q <= {COMB_K_W{1'b0}};
       comb_gap_q <= {(BZ_NRU * BZ_CNT_W) {1'b0}};
+      comb_gap_over_q <= {BZ_NRU{1'b0}};
       comb_data_q <= 1'b0;
       comb_buf_held_q <= 1'b0;
       comb_zbuf_q <= {COMB_ZBUF_W{1'b0}};
@@ -310,7 +354,6 @@ module bz_comb (
       comb_ev_late <= {BZ_NRU{1'b0}};
       comb_ev_frame <= {BZ_NRU{1'b0}};
     end else begin
-      comb_exp_q <= comb_lane_exp;
       comb_all_hit_q <= comb_al_wait && comb_all_hit;
       comb_ev_late <= ({BZ_NRU{comb_expire}} & ~comb_hit) | comb_gap_late;
       comb_ev_frame <= ({BZ_NRU{comb_start}} & comb_lane_last) | comb_len_err | comb_lane_bad;
@@ -318,9 +361,26 @@ module bz_comb (
       // A missed header marks a unit absent, and any header of its own clears it
       comb_absent_q <= (comb_absent_q | ({BZ_NRU{comb_expire}} & ~comb_hit)) & ~comb_lane_head;
 
+      // The comparison is made on the timer's next value, so the expiry
+      // logic starts from a flop. A new LATE_TIMEOUT acts one cycle late.
+      comb_timeout_q <= (comb_al_timer_next >= ctrl_late_timeout);
+
+      // Cycles since a later frame first showed during this wait
+      if (!comb_al_wait) begin
+        comb_age_q  <= {COMB_AGE_W{1'b0}};
+        comb_aged_q <= 1'b0;
+      end else if (comb_any_past || (comb_age_q != {COMB_AGE_W{1'b0}})) begin
+        if (!comb_aged_q) begin
+          comb_age_q <= comb_age_q + 1'b1;
+        end
+        comb_aged_q <= comb_aged_q || (comb_age_q == comb_age_max);
+      end
+      comb_gap_over_q <= comb_gap_over_next;
+
       case (comb_al_state_q)
         COMB_AL_IDLE: begin
           comb_al_timer_q <= {BZ_CNT_W{1'b0}};
+          comb_go_q <= comb_idle_go;
           if (comb_z_cand) begin
             comb_al_kind_z_q <= 1'b1;
             comb_al_state_q  <= COMB_AL_WAIT;
@@ -330,10 +390,7 @@ module bz_comb (
           end
         end
         COMB_AL_WAIT: begin
-          // The timer starts with the first header of this frame, not of a later one
-          if ((|comb_hit) && !comb_all_hit && !(&comb_al_timer_q)) begin
-            comb_al_timer_q <= comb_al_timer_q + 1'b1;
-          end
+          comb_al_timer_q <= comb_al_timer_next;
           if (comb_expire || comb_start_err) begin
             comb_al_state_q <= COMB_AL_IDLE;
           end else if (comb_start) begin
@@ -348,8 +405,6 @@ module bz_comb (
       endcase
 
       if (comb_start) begin
-        comb_emax_q <= comb_emax;
-        comb_shift_q <= comb_shift;
         comb_j_q <= {COMB_J_W{1'b0}};
         comb_k_q <= {COMB_K_W{1'b0}};
         comb_gap_q <= {(BZ_NRU * BZ_CNT_W) {1'b0}};
@@ -364,13 +419,7 @@ module bz_comb (
       end
 
       if (comb_al_pay) begin
-        for (r = 0; r < BZ_NRU; r = r + 1) begin
-          if (comb_lane_pay_valid[r]) begin
-            comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] <= {BZ_CNT_W{1'b0}};
-          end else if (!(&comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W])) begin
-            comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] <= comb_gap_q[r*BZ_CNT_W+:BZ_CNT_W] + 1'b1;
-          end
-        end
+        comb_gap_q <= comb_gap_next;
       end
 
       // A block erased after it took its z buffer keeps the buffer for the next one
@@ -480,11 +529,15 @@ module bz_comb (
       comb_in_state_q <= COMB_IN_SLOT;
       comb_in_tag_q   <= {BZ_TAG_W{1'b0}};
       comb_in_blk_q   <= {BZ_BLK_W{1'b0}};
+      comb_in_nblk_q  <= {BZ_BLK_W{1'b0}};
     end else begin
       case (comb_in_state_q)
         COMB_IN_SLOT: begin
+          // The block count is taken from flops, the descriptor holds still
+          // until the slot's done pulse
           if (ctrl_in_valid && !comb_in_done) begin
             comb_in_state_q <= COMB_IN_OPEN;
+            comb_in_nblk_q  <= ctrl_in_desc[BZ_D_NBLK_LSB+:BZ_BLK_W];
           end
         end
         COMB_IN_OPEN: begin
@@ -520,8 +573,6 @@ module bz_comb (
       .dp_in_k(comb_k_q),
       .dp_in_zbuf(comb_zbuf_q),
       .dp_in_gbuf(ctrl_in_gbuf),
-      .dp_in_emax(comb_emax_q),
-      .dp_in_shift(comb_shift_q),
       .dp_in_data(comb_lane_data),
       .dp_out_end(comb_dp_end),
       .dp_g_busy(comb_g_busy),
