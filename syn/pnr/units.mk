@@ -1,9 +1,10 @@
 # Units laid out one at a time from syn/pnr/config.mk. A unit is named after
-# its top module without the bz_ prefix. The solver is also laid out by its
-# parts, one LDL column and the front and back ends.
+# its top module without the bz_ prefix. The solver (about 900,000 cells) is
+# laid out by its parts, the front end, one LDL column and the back end,
+# because the flow does not finish it whole on this machine.
 
-PNR_UNITS ?= ctrl chan mf seq solver xform demap comb
-PNR_PARTS := sol_col sol_front sol_back
+PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb
+PNR_PARTS := solver
 
 # Folder of each unit's sources, where it differs from the name
 pnr_dir_sol_col := solver
