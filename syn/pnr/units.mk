@@ -1,8 +1,7 @@
 # Units laid out one at a time from syn/pnr/config.mk. A unit is named after
 # its top module without the bz_ prefix. The solver (about 720,000 cells) is
-# laid out by its parts, the front end, one LDL column (the first, COL = 0,
-# which has the most updates) and the back end,
-# because the flow does not finish it whole on this machine.
+# laid out by its parts, the front end, one LDL column (the first, COL = 0)
+# and the back end, because the flow does not finish it whole on this machine.
 
 PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb
 PNR_PARTS := solver
