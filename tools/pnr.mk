@@ -84,7 +84,8 @@ pnr-table:
 comma := ,
 EQUIV_WALL ?= 3600
 EQUIV_THREADS ?= 2
-EQUIV_LIBS = $(ASAP7_SS_LIBS)
+# The macros are library cells here, so the stages of synthesis can be read
+EQUIV_LIBS = $(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)
 equiv_dir = $(PNR_DIR)/$(1)/equiv
 
 .PHONY: equiv equiv-table $(addprefix equiv-,$(PNR_UNITS) $(PNR_PARTS))
@@ -99,8 +100,8 @@ $(PNR_DIR)/%/equiv/result.txt: $(PNR_DIR)/%/flow/done
 	cp $(call pnr_results,$*)/6_final.v $(@D)/in/net.v
 	cp -r $(PNR_DIR)/$*/synth/stages $(@D)/in/st
 	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/ref.v']"; \
+	  echo "  - ['in/net.v']"; \
 	  echo "verilog_design1_top: 'bz_$*'"; \
 	  echo "verilog_design2_top: 'bz_$*'"; \
 	  echo "liberty_files: [$(subst $() ,$(comma) ,$(foreach l,$(EQUIV_LIBS),'$(l)'))]"; \
@@ -108,6 +109,8 @@ $(PNR_DIR)/%/equiv/result.txt: $(PNR_DIR)/%/flow/done
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/st']"; \
 	  echo "budget_wall_s: $(EQUIV_WALL)"; \
 	  echo "threads: $(EQUIV_THREADS)"; \
