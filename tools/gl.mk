@@ -19,13 +19,14 @@ gl-reset: $(GL_NETLIST)
 	  > $(GL_BUILD)/reset.log 2>&1 && grep -q "reset from X: PASSED" $(GL_BUILD)/reset.log; \
 	then echo "PASS gl-reset"; else grep "\[gl\]" $(GL_BUILD)/reset.log; echo "FAIL gl-reset"; exit 1; fi
 
-# The smoke case against the model, from a random start like the RTL runs
+# The smoke case against the model. It starts from X too: the random start
+# state of --two-state took over 11 GB on the full netlist.
 GL_SMOKE_ARGS = +case_dir=$(TB_CASES_DIR)/smoke +case=smoke +sink=random +seed=$(GL_SMOKE_SEED) \
 	+cycle_limit=$$($(PYTHON) -c "import json; print(int(json.load(open('$(TB_CASES_DIR)/smoke/meta.json')).get('cycle_limit', 0)))")
 
 gl-smoke: $(GL_NETLIST) $(TB_BUILD)/gen/smoke.stamp
 	@mkdir -p $(GL_BUILD)
 	@if $(PNR_TIME) $(GL_SIM) +incdir+rtl/include -f dv/gl/tb.f $(SIM_TOP_OPT) $(TB_TOP) \
-	  $(SIM_SEED_OPT) $(GL_SMOKE_SEED) $(SIM_RANDOM_INIT_OPT)$(GL_SMOKE_SEED) $(GL_SMOKE_ARGS) \
+	  $(SIM_SEED_OPT) $(GL_SMOKE_SEED) $(GL_SMOKE_ARGS) \
 	  > $(GL_BUILD)/smoke.log 2>&1 && grep -q "case smoke: PASSED" $(GL_BUILD)/smoke.log; \
 	then echo "PASS gl-smoke"; else tail -n 20 $(GL_BUILD)/smoke.log; echo "FAIL gl-smoke"; exit 1; fi
