@@ -39,8 +39,9 @@ endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Repair at both corners, with a little hold margin for the fast one
-export HOLD_SLACK_MARGIN ?= 10
+# Repair at both corners. The hold margin covers the change from the
+# estimate to routed parasitics, which cost a column front end 11 ps at 10.
+export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
 # Per-corner slacks and routing completeness for the check script
