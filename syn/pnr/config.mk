@@ -39,8 +39,8 @@ endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Repair at both corners. The hold margin covers the change from the
-# estimate to routed parasitics, which cost a column front end 11 ps at 10.
+# Repair at both corners. The hold margin covers the step from estimated to
+# routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
