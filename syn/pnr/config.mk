@@ -43,6 +43,7 @@ export MACRO_PLACE_HALO = 2 2
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(BZ_ROOT)/syn/pnr/hold.tcl
 
 # Per-corner slacks and routing completeness for the check script
 export POST_FINAL_REPORT_TCL = $(BZ_ROOT)/syn/pnr/report.tcl
