@@ -24,7 +24,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # column), so their dies are sized by the pin count, about ten pins a micron
 # of edge. The sequencer is mostly register files, whose pins line one edge.
 # At 45 % the placer packed them two microns apart and the router left 1,918
-# violations at those edges, so its die is drawn larger.
+# violations at those edges, so its die is drawn larger. The transforms left
+# 4,382 violations from congestion on M4 at 45 %.
 ifeq ($(BZ_UNIT),bz_sol_col)
 export DIE_AREA = 0 0 560 560
 export CORE_AREA = 5 5 555 555
@@ -33,6 +34,8 @@ export DIE_AREA = 0 0 300 300
 export CORE_AREA = 5 5 295 295
 else ifeq ($(BZ_UNIT),bz_seq)
 export CORE_UTILIZATION = 25
+else ifeq ($(BZ_UNIT),bz_xform)
+export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION = 45
 endif
