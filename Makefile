@@ -1,6 +1,8 @@
 # Bronzite-IBDFE build and test entry points
 include tools/tools.mk
 include syn/synth.mk
+include syn/pnr/units.mk
+include tools/pnr.mk
 
 PYTHON ?= python3
 BUILD ?= build
@@ -37,6 +39,7 @@ include dv/unit/solver/unit.mk
 include dv/unit/scal/unit.mk
 include dv/unit/xform/unit.mk
 include dv/tb/tb.mk
+include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk

@@ -46,6 +46,7 @@ set dont_use [env_or SYN_DONT_USE ""]
 set threads [env_or SYN_THREADS 2]
 set out [env_or SYN_OUT build/synth]
 set margin [env_or SYN_MARGIN 0.15]
+set stages [env_or SYN_STAGES ""]
 
 file mkdir $out
 set_thread_count $threads
@@ -82,7 +83,12 @@ read_sdc $sdc
 set_layout_estimate -figures [list derate $margin]
 
 set start [clock seconds]
-synthesize
+# The stage folder carries the hints of the equivalence check
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 set elapsed [expr {[clock seconds] - $start}]
 
 write_netlist $out/$top.v

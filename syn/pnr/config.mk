@@ -1,0 +1,52 @@
+# Layout of one unit on ASAP7, from the unit's synthesized netlist. The make
+# rule sets BZ_UNIT (the top module) and BZ_NETLIST.
+
+BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+include $(BZ_ROOT)/syn/macros.mk
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(BZ_UNIT)
+export DESIGN_NICKNAME = $(BZ_UNIT)
+export SYNTH_NETLIST_FILES = $(BZ_NETLIST)
+export SDC_FILE = $(BZ_ROOT)/syn/bz.sdc
+
+# Corners: slow for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(BZ_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(BZ_MACRO_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+# The solver parts pass wide buses through their ports (21,000 pins on a
+# column), so their dies are sized by the pin count, about ten pins a micron
+# of edge. The sequencer is mostly register files, whose pins line one edge.
+# At 45 % the placer packed them two microns apart and the router left 1,918
+# violations at those edges, so its die is drawn larger. The transforms left
+# 4,382 violations from congestion on M4 at 45 %.
+ifeq ($(BZ_UNIT),bz_sol_col)
+export DIE_AREA = 0 0 560 560
+export CORE_AREA = 5 5 555 555
+else ifeq ($(BZ_UNIT),bz_sol_front)
+export DIE_AREA = 0 0 300 300
+export CORE_AREA = 5 5 295 295
+else ifeq ($(BZ_UNIT),bz_seq)
+export CORE_UTILIZATION = 25
+else ifeq ($(BZ_UNIT),bz_xform)
+export CORE_UTILIZATION = 30
+else
+export CORE_UTILIZATION = 45
+endif
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Repair at both corners. The hold margin covers the step from estimated to
+# routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
+export HOLD_SLACK_MARGIN ?= 25
+export SETUP_SLACK_MARGIN ?= 0
+export POST_CTS_TCL = $(BZ_ROOT)/syn/pnr/hold.tcl
+
+# Per-corner slacks and routing completeness for the check script
+export POST_FINAL_REPORT_TCL = $(BZ_ROOT)/syn/pnr/report.tcl
