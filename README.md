@@ -79,7 +79,10 @@ make measure-perf measure-perf-dist           # line-rate runs of the RTL
 make synth                                    # full central build at the slow corner
 make synth-unit SYN_UNIT=bz_solver            # one unit with the same libraries and constraints
 make sdc-check                                # the constraints read by OpenSTA on the netlist
-@@RELEASE_TARGETS@@
+make pnr-ctrl                                 # layout of one unit, checked from its reports (make pnr: every unit)
+make pnr-table                                # table of the finished layouts
+make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
+make gl                                       # synthesized central netlist: smoke case and reset from X
 ```
 
 ## Measured results
@@ -143,11 +146,29 @@ flight and check input backpressure and latency:
 
 ### Bit-exact agreement (RTL)
 
-@@TEST_COUNTS@@
+`make test` runs the model tests (266), the reciprocal, solver, scalar and
+transform unit testbenches, 34 central top-level runs over 28 cases and 22
+distributed runs over 20 cases. Every run starts from a random initial state,
+with the bound checkers' assertions on. The RTL matched the model bit for bit
+on every block of these runs and of the `make measure-perf` and
+`make measure-perf-dist` runs, in LLRs, status and counters. Two central runs,
+`switch_n256_n64` and `switch_n256_n128`, fail their backpressure check (see
+the known issues) and are reported as known failures
+(`dv/tests/known_failures.txt`) without failing the target.
+
+The solver unit testbench compares the RTL's D and L of every column with the
+model's on 1,088 subcarriers and checks the LDL^H error bound of the design
+specification on the RTL's own factors (worst case 0.097 of the bound). The
+scalar testbench measures the turnaround: 10 cycles from the solver's sums to
+the scalars of the next pass, against a budget of 10.
 
 ### Coverage, proofs and mutants (RTL)
 
-@@COV_TABLE@@
+| Target | Result |
+|---|---|
+| `make coverage` | Verilator line points 649 of 650 (99.8 %) and branch points 1,042 of 1,046 (99.6 %) over both builds' 54 runs, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
+| `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
+| `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
 ### Synthesis (RTL, slow corner)
 
