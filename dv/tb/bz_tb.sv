@@ -7,6 +7,8 @@ module bz_tb;
 
   localparam int QueueDepth = 4;
   localparam int PollGap = 16;
+  // Release 1.0 as the interface specification states it
+  localparam logic [31:0] IdRelease = 32'h425A_0100;
 
   // clock and reset
   logic clk = 1'b0;
@@ -374,10 +376,10 @@ module bz_tb;
   task automatic check_register_map();
     logic [31:0] value;
     reg_read(BZ_R_ID, value);
-    check(value == BZ_ID_VALUE, $sformatf("ID reads %08h", value));
+    check(value == IdRelease, $sformatf("ID reads %08h", value));
     reg_write(BZ_R_ID, 32'hFFFF_FFFF);
     reg_read(BZ_R_ID, value);
-    check(value == BZ_ID_VALUE, $sformatf("ID reads %08h after a write", value));
+    check(value == IdRelease, $sformatf("ID reads %08h after a write", value));
     reg_read(BZ_R_BUILD, value);
     check(value[0] == 1'b0, $sformatf("BUILD reads %08h in the central build", value));
     reg_read(12'h00C, value, 1);
