@@ -190,7 +190,47 @@ unplaced report does not. The report times the constraints as written.
 +185.7 ps, chan +82.3, mf +65.2, seq +36.1, solver +27.9, xform +178.9,
 demap +92.0, comb +143.3).
 
-@@LAYOUT@@
+### Layout, equivalence and gate level (RTL, outside CI)
+
+`make pnr-UNIT` synthesizes one unit and lays it out under the OpenROAD flow
+from one config (`syn/pnr/config.mk`) and the shared constraints, at the WC
+and BC corners at 480 MHz, and `scripts/pnr_check.py` fails the target on any
+miss or on a report section it cannot read. The central build is about 1.3
+million cells, so it is laid out unit by unit, and the solver (about 720,000
+cells) by its front end, one LDL column (column 0) and its back end. DRC is the
+router's own check, and no KLayout DRC or LVS was run. `make equiv-UNIT`
+proves the routed netlist equal to the unit's RTL from reset, with registers
+matched freely and the RAM macros compared at their pins.
+
+| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Layout | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| ctrl | 9,397 | 1,161 | +280.6 | +54.9 | +495.4 | +8.1 | 0 | pass | equivalent |
+| mf | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | pass | equivalent |
+| solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | @@EQ_SF@@ |
+| solver column 0 | @@SC@@ |
+| solver back end | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | pass | equivalent |
+| xform | @@XF@@ |
+| demap | 81,289 | 15,353 | +125.6 | +62.4 | +402.9 | +5.5 | 0 | pass | equivalent |
+| comb | 91,647 | 11,228 | +227.9 | +96.1 | +447.7 | +20.5 | 0 | pass | equivalent |
+| seq | no layout | | | | | | | router did not finish | not run |
+| chan | not run | | | | | | | | |
+
+Slacks are in ps and every listed layout has every net routed. Area includes
+the macros. The ctrl and demap layouts were made from earlier commits whose
+ctrl and demap RTL is the same as released, the demap one with the earlier
+constraints, which also put an input delay on the clock port. Every other
+layout is of the released RTL. The hold repair after the clock tree is run
+without the flow's buffer cap (`syn/pnr/hold.tcl`), because the 50 ps minimum
+input delay on unit ports that feed a register directly gives thousands of
+port-path hold repairs.
+
+`make gl` runs the synthesized central netlist in the simulator with the
+PDK's cell models. Started from X, it leaves reset with every TVALID and
+TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
+the `smoke` case against the model (`gl-smoke`).
+Both were run on the netlist of the released RTL from `make synth`
+(1,391,750 cells, +94.7 ps at data pins).
+
 
 ## Known issues
 
@@ -202,4 +242,8 @@ demap +92.0, comb +143.3).
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-@@MORE_ISSUES@@
+| seq layout | `make pnr-seq`: the router did not finish in two attempts, on the RTL before the split pools: 1,918 violations at 45 % utilization and 1,434 at 25 %, 1,315 of them spacing violations on M4 at the pin edges of the register-file macros. The 2 um macro halo is the likely cause. No equivalence check without a routed netlist. |
+| chan layout not run | The channel loader with its 80 H^H macros was not laid out for lack of time. |
+| Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
+| No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
+| M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
