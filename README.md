@@ -206,7 +206,7 @@ matched freely and the RAM macros compared at their pins.
 |---|---|---|---|---|---|---|---|---|---|
 | ctrl | 9,397 | 1,161 | +280.6 | +54.9 | +495.4 | +8.1 | 0 | pass | equivalent |
 | mf | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | pass | equivalent |
-| solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | @@EQ_SF@@ |
+| solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | equivalent |
 | solver column 0 | @@SC@@ |
 | solver back end | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | pass | equivalent |
 | xform | @@XF@@ |
