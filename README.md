@@ -111,8 +111,7 @@ hold for the RTL.
 ### Throughput and latency (RTL)
 
 `make measure-perf` runs the central build with the antenna stream paced at
-line rate ((N + CP) x 15.625 cycles a block, CP = N/8 except the 50-block
-N = 256 run at CP = 32), an always-ready LLR sink and every user at 256-QAM,
+line rate ((N + CP) x 15.625 cycles a block, CP = N/8), an always-ready LLR sink and every user at 256-QAM,
 checks every LLR against the model and judges each target itself.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
@@ -209,7 +208,7 @@ matched freely and the RAM macros compared at their pins.
 | solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | equivalent |
 | solver column 0 | @@SC@@ |
 | solver back end | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | pass | equivalent |
-| xform | @@XF@@ |
+| xform | no layout | | | | | | | router did not finish | not run |
 | demap | 81,289 | 15,353 | +125.6 | +62.4 | +402.9 | +5.5 | 0 | pass | equivalent |
 | comb | 91,647 | 11,228 | +227.9 | +96.1 | +447.7 | +20.5 | 0 | pass | equivalent |
 | seq | no layout | | | | | | | router did not finish | not run |
@@ -243,6 +242,7 @@ Both were run on the netlist of the released RTL from `make synth`
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
 | seq layout | `make pnr-seq`: the router did not finish in two attempts, on the RTL before the split pools: 1,918 violations at 45 % utilization and 1,434 at 25 %, 1,315 of them spacing violations on M4 at the pin edges of the register-file macros. The 2 um macro halo is the likely cause. No equivalence check without a routed netlist. |
+| xform layout | `make pnr-xform`: the router did not finish in two attempts: 4,382 violations from congestion on M4 at 45 % utilization, and at 30 % the detailed route ended with 3,325 violations and unrouted nets (1,185 at its best iteration). The eight-user delay lines and twiddle products of the two directions meet in a small area. No equivalence check without a routed netlist. |
 | chan layout not run | The channel loader with its 80 H^H macros was not laid out for lack of time. |
 | Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
