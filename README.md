@@ -206,7 +206,7 @@ matched freely and the RAM macros compared at their pins.
 | ctrl | 9,397 | 1,161 | +280.6 | +54.9 | +495.4 | +8.1 | 0 | pass | equivalent |
 | mf | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | pass | equivalent |
 | solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | equivalent |
-| solver column 0 | @@SC@@ |
+| solver column 0 | 251,040 | 29,014 | -96.2 | +72.4 | +738.0 | +14.3 | 0 | fails setup on port paths | equivalent |
 | solver back end | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | pass | equivalent |
 | xform | no layout | | | | | | | router did not finish | not run |
 | demap | 81,289 | 15,353 | +125.6 | +62.4 | +402.9 | +5.5 | 0 | pass | equivalent |
@@ -242,6 +242,7 @@ Both were run on the netlist of the released RTL from `make synth`
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
 | seq layout | `make pnr-seq`: the router did not finish in two attempts, on the RTL before the split pools: 1,918 violations at 45 % utilization and 1,434 at 25 %, 1,315 of them spacing violations on M4 at the pin edges of the register-file macros. The 2 um macro halo is the likely cause. No equivalence check without a routed netlist. |
+| Solver column layout misses setup on its ports | `make pnr-sol_col`: -96.2 ps at WC on paths from the column's input ports (from `col_floor_in`), while every path between registers meets (+164.5 ps); 116.8 ps short in the first attempt. The column's inputs are the outputs of the column before it and of the front end, which are registers, so the 700 ps port budget of the shared constraints is pessimistic there, but the constraints were not changed. |
 | xform layout | `make pnr-xform`: the router did not finish in two attempts: 4,382 violations from congestion on M4 at 45 % utilization, and at 30 % the detailed route ended with 3,325 violations and unrouted nets (1,185 at its best iteration). The eight-user delay lines and twiddle products of the two directions meet in a small area. No equivalence check without a routed netlist. |
 | chan layout not run | The channel loader with its 80 H^H macros was not laid out for lack of time. |
 | Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
