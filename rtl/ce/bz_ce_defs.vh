@@ -93,3 +93,15 @@ localparam integer CE_SAT_INC_W = 4;
 localparam integer CE_CNT_W = 16;
 
 // verilator lint_on UNUSEDPARAM
+
+// Transform lane latency, first input to first output, in cycles
+// verilator lint_off UNUSEDPARAM
+localparam integer CE_FFT_LAT_64 = 95;
+localparam integer CE_FFT_LAT_128 = 159;
+localparam integer CE_FFT_LAT_256 = 287;
+
+// Rotation in a transform butterfly stage
+localparam integer CE_FFT_ROT_NONE = 0;
+localparam integer CE_FFT_ROT_IN_MJ = 1;
+localparam integer CE_FFT_ROT_DIFF_PJ = 2;
+// verilator lint_on UNUSEDPARAM
