@@ -389,8 +389,8 @@ def twiddle(length, q):
     return (rnd_real(math.cos(ang) * 65536.0), rnd_real(-math.sin(ang) * 65536.0))
 
 
-def tw(x, w):
-    return csat(crnd(cmul(x, w), 16), 18)
+def tw(x, w, width=18):
+    return csat(crnd(cmul(x, w), 16), width)
 
 
 def _mj(x):
@@ -401,11 +401,11 @@ def _pj(x):
     return (-x[1], x[0])
 
 
-def _scale(x):
-    return csat(crnd(x, 1), 18)
+def _scale(x, width=18):
+    return csat(crnd(x, 1), width)
 
 
-def dft_fixed(x, n):
+def dft_fixed(x, n, width=18):
     nlog = _nlog(n)
     size = 1 << nlog
     if len(x) != size:
@@ -427,19 +427,19 @@ def dft_fixed(x, n):
                 b00, b01 = cadd(a00, a01), csub(a00, a01)
                 b10, b11 = cadd(a10, a11), csub(a10, a11)
                 for (n1, n2), val in zip(((0, 0), (0, 1), (1, 0), (1, 1)), (b00, b01, b10, b11)):
-                    val = _scale(val)
-                    val = tw(val, twiddle(length, n3 * (n1 + 2 * n2)))
+                    val = _scale(val, width)
+                    val = tw(val, twiddle(length, n3 * (n1 + 2 * n2)), width)
                     buf[base + n1 * half + n2 * quarter + n3] = val
         length //= 4
     if length == 2:
         for base in range(0, size, 2):
             a, b = buf[base], buf[base + 1]
-            # The last radix-2 stage is stored in 18 bits like every other stage.
-            buf[base], buf[base + 1] = csat(cadd(a, b), 18), csat(csub(a, b), 18)
+            # The last radix-2 stage is stored in the sample width like every other stage.
+            buf[base], buf[base + 1] = csat(cadd(a, b), width), csat(csub(a, b), width)
     return buf
 
 
-def idft_fixed(xr, n):
+def idft_fixed(xr, n, width=18):
     nlog = _nlog(n)
     size = 1 << nlog
     if len(xr) != size:
@@ -448,7 +448,7 @@ def idft_fixed(xr, n):
     if nlog % 2:
         for base in range(0, size, 2):
             a, b = buf[base], buf[base + 1]
-            buf[base], buf[base + 1] = _scale(cadd(a, b)), _scale(csub(a, b))
+            buf[base], buf[base + 1] = _scale(cadd(a, b), width), _scale(csub(a, b), width)
         length = 8
     else:
         length = 4
@@ -461,7 +461,7 @@ def idft_fixed(xr, n):
                 for k1 in (0, 1):
                     for k2 in (0, 1):
                         p = base + k1 * half + k2 * quarter + n3
-                        vals[(k1, k2)] = tw(buf[p], cconj(twiddle(length, n3 * (k1 + 2 * k2))))
+                        vals[(k1, k2)] = tw(buf[p], cconj(twiddle(length, n3 * (k1 + 2 * k2))), width)
                 # BF2 on each half
                 c00 = cadd(vals[(0, 0)], vals[(0, 1)])
                 c01 = csub(vals[(0, 0)], vals[(0, 1)])
@@ -475,7 +475,7 @@ def idft_fixed(xr, n):
                     (1, 1): csub(c01, c11),
                 }
                 for (k1, k2), val in out.items():
-                    buf[base + k1 * half + k2 * quarter + n3] = _scale(val)
+                    buf[base + k1 * half + k2 * quarter + n3] = _scale(val, width)
         length *= 4
     return buf
 

@@ -283,16 +283,16 @@ def _twiddles(length, conj):
     return _TW_CACHE[key]
 
 
-def _scale(x):
-    return sat((x + 1) >> 1, 18)
+def _scale(x, width=18):
+    return sat((x + 1) >> 1, width)
 
 
-def _tw(xr, xi, wr, wi):
+def _tw(xr, xi, wr, wi, width=18):
     pr, pi = cmul(xr, xi, wr, wi)
-    return sat((pr + (1 << 15)) >> 16, 18), sat((pi + (1 << 15)) >> 16, 18)
+    return sat((pr + (1 << 15)) >> 16, width), sat((pi + (1 << 15)) >> 16, width)
 
 
-def dft(xr, xi):
+def dft(xr, xi, width=18):
     """Fixed-point DFT along the last axis, natural in, bit-reversed out."""
     xr = np.array(xr, dtype=I64)
     xi = np.array(xi, dtype=I64)
@@ -322,10 +322,10 @@ def dft(xr, xi):
             outi[..., n1, 0, :] = bi[..., 0, :] + bi[..., 1, :]
             outr[..., n1, 1, :] = br[..., 0, :] - br[..., 1, :]
             outi[..., n1, 1, :] = bi[..., 0, :] - bi[..., 1, :]
-        outr = _scale(outr)
-        outi = _scale(outi)
+        outr = _scale(outr, width)
+        outi = _scale(outi, width)
         wr, wi = _twiddles(length, False)
-        outr, outi = _tw(outr, outi, wr, wi)
+        outr, outi = _tw(outr, outi, wr, wi, width)
         xr = outr.reshape(lead + (size,))
         xi = outi.reshape(lead + (size,))
         length //= 4
@@ -335,12 +335,12 @@ def dft(xr, xi):
         vi = xi.reshape(shp)
         outr = np.stack((vr[..., 0] + vr[..., 1], vr[..., 0] - vr[..., 1]), axis=-1)
         outi = np.stack((vi[..., 0] + vi[..., 1], vi[..., 0] - vi[..., 1]), axis=-1)
-        xr = sat(outr, 18).reshape(lead + (size,))
-        xi = sat(outi, 18).reshape(lead + (size,))
+        xr = sat(outr, width).reshape(lead + (size,))
+        xi = sat(outi, width).reshape(lead + (size,))
     return xr, xi
 
 
-def idft(xr, xi):
+def idft(xr, xi, width=18):
     """Fixed-point IDFT along the last axis, bit-reversed in, natural out."""
     xr = np.array(xr, dtype=I64)
     xi = np.array(xi, dtype=I64)
@@ -353,8 +353,8 @@ def idft(xr, xi):
         vi = xi.reshape(shp)
         outr = np.stack((vr[..., 0] + vr[..., 1], vr[..., 0] - vr[..., 1]), axis=-1)
         outi = np.stack((vi[..., 0] + vi[..., 1], vi[..., 0] - vi[..., 1]), axis=-1)
-        xr = _scale(outr).reshape(lead + (size,))
-        xi = _scale(outi).reshape(lead + (size,))
+        xr = _scale(outr, width).reshape(lead + (size,))
+        xi = _scale(outi, width).reshape(lead + (size,))
         length = 8
     else:
         length = 4
@@ -362,7 +362,7 @@ def idft(xr, xi):
         q = length // 4
         shp = lead + (size // length, 2, 2, q)
         wr, wi = _twiddles(length, True)
-        vr, vi = _tw(xr.reshape(shp), xi.reshape(shp), wr, wi)
+        vr, vi = _tw(xr.reshape(shp), xi.reshape(shp), wr, wi, width)
         # BF2 on each half
         cr = np.empty(shp, dtype=I64)
         ci = np.empty(shp, dtype=I64)
@@ -382,8 +382,8 @@ def idft(xr, xi):
         outi[..., 0, :, :] = ci[..., 0, :, :] + ci[..., 1, :, :]
         outr[..., 1, :, :] = cr[..., 0, :, :] - cr[..., 1, :, :]
         outi[..., 1, :, :] = ci[..., 0, :, :] - ci[..., 1, :, :]
-        xr = _scale(outr).reshape(lead + (size,))
-        xi = _scale(outi).reshape(lead + (size,))
+        xr = _scale(outr, width).reshape(lead + (size,))
+        xi = _scale(outi, width).reshape(lead + (size,))
         length *= 4
     return xr, xi
 
