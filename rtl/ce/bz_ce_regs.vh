@@ -30,3 +30,29 @@ localparam integer CE_IRQ_CNT_SAT = 5;
 localparam integer CE_IRQ_W = 6;
 
 // verilator lint_on UNUSEDPARAM
+
+// Register fields
+// verilator lint_off UNUSEDPARAM
+
+localparam integer CE_APB_ADDR_W = 12;
+localparam integer CE_APB_DATA_W = 32;
+localparam integer CE_APB_STRB_W = 4;
+localparam integer CE_APB_PROT_W = 3;
+
+localparam integer CE_F_SIZE_NCODE_LSB = 0;
+localparam integer CE_F_SIZE_MASK_LSB = 16;
+localparam integer CE_F_ROOT_Q_LSB = 0;
+localparam integer CE_F_WIN_L_LSB = 0;
+localparam integer CE_F_WIN_M_LSB = 8;
+localparam integer CE_F_WIN_T_LSB = 16;
+localparam integer CE_F_QUEUE_LEVEL_LSB = 0;
+localparam integer CE_F_QUEUE_TAG_LSB = 4;
+localparam integer CE_F_QUEUE_FULL_BIT = 16;
+localparam integer CE_F_STAT_NV_LSB = 0;
+localparam integer CE_F_STAT_TAG_LSB = 16;
+localparam integer CE_F_STAT_ERASED_BIT = 20;
+localparam integer CE_F_STAT_LEVEL_LSB = 24;
+localparam integer CE_F_STAT_VALID_BIT = 31;
+localparam integer CE_F_LEVEL_W = 3;
+
+// verilator lint_on UNUSEDPARAM
