@@ -222,7 +222,7 @@ module bz_ce_dft (
   end
 
   always @(posedge clk) begin
-    dft_first_s1 <= dft_t_q == {CE_IDX_W{1'b0}};
+    dft_first_s1 <= dft_run_q && (dft_t_q == {CE_IDX_W{1'b0}});
     dft_keep_s1 <= dft_keep_s0;
     dft_rd_addr_s1 <= dft_base_q + {{(CE_TAP_ADDR_W - CE_IDX_W) {1'b0}}, dft_t_q};
   end
