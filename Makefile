@@ -11,12 +11,12 @@ SLANG ?= slang
 
 BUILDS := central distributed
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab clean lint-estimator elab-estimator
 
 all: lint test elab
 
-# Lint: Verilator and slang on each shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint: Verilator and slang on each shipped build and the estimator
+lint: $(addprefix lint-,$(BUILDS)) lint-estimator
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$*.f --top-module bz_$*_top
@@ -24,21 +24,33 @@ lint-%:
 
 # Elaboration: the synthesis reader refuses latches, loops, undriven and
 # multiply driven nets
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-estimator
 
 elab-%:
 	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
 
+# The channel estimator, a block of its own with top bz_ce_top
+lint-estimator:
+	$(VERILATOR) --lint-only -Wall -f rtl/estimator.f --top-module bz_ce_top
+	$(SLANG) -q -f rtl/estimator.f --top bz_ce_top
+
+elab-estimator:
+	$(SYNTH_LINT) --top bz_ce_top -f rtl/estimator.f
+
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist
+TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain
 test: $(TEST_TARGETS)
 
 include dv/model/model.mk
 include dv/model/dist.mk
+include dv/ce_model/model.mk
 include dv/unit/solver/unit.mk
 include dv/unit/scal/unit.mk
 include dv/unit/xform/unit.mk
+include dv/unit/ce_fft/unit.mk
 include dv/tb/tb.mk
+include dv/ce_tb/tb.mk
+include dv/ce_chain/chain.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
