@@ -126,20 +126,27 @@ module bz_ce_fft_sdf (
       // The write is registered and the read word is registered again before
       // the butterfly, so the read is issued two cycles ahead. That needs
       // D >= 4, which every N gives on the stages built this way.
-      reg  [RAM_AW-1:0] fft_sdf_slot_q;
-      reg  [WORD_W-1:0] fft_sdf_store_q;
-      reg  [WORD_W-1:0] fft_sdf_read_q;
+      // The slot counter and both addresses are kept per lane. Without the
+      // keep, synthesis merges the equal counters of every lane into one
+      // register whose fan-out to all the RAM address pins misses the clock.
+      (* keep *) reg [RAM_AW-1:0] fft_sdf_slot_q;
+      (* keep *) reg [RAM_AW-1:0] fft_sdf_wr_addr_q;
+      (* keep *) reg [RAM_AW-1:0] fft_sdf_rd_addr_q;
+      reg [WORD_W-1:0] fft_sdf_store_q;
+      reg [WORD_W-1:0] fft_sdf_read_q;
       wire [WORD_W-1:0] fft_sdf_rd_data;
 
       wire [RAM_AW-1:0] fft_sdf_mask = fft_sdf_delay[RAM_AW-1:0] - 1'b1;
-      wire [RAM_AW-1:0] fft_sdf_wr_addr = (fft_sdf_slot_q - 1'b1) & fft_sdf_mask;
-      wire [RAM_AW-1:0] fft_sdf_rd_addr = (fft_sdf_slot_q + {{(RAM_AW - 2) {1'b0}}, 2'd2}) & fft_sdf_mask;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fft_sdf_slot_q <= {RAM_AW{1'b0}};
+          fft_sdf_wr_addr_q <= {RAM_AW{1'b0}};
+          fft_sdf_rd_addr_q <= {RAM_AW{1'b0}};
         end else begin
           fft_sdf_slot_q <= fft_sdf_slot_q + 1'b1;
+          fft_sdf_wr_addr_q <= fft_sdf_slot_q & fft_sdf_mask;
+          fft_sdf_rd_addr_q <= (fft_sdf_slot_q + {{(RAM_AW - 2) {1'b0}}, 2'd3}) & fft_sdf_mask;
         end
       end
 
@@ -155,10 +162,10 @@ module bz_ce_fft_sdf (
       ) u_delay (
           .clk        (clk),
           .ram_wr_en  (1'b1),
-          .ram_wr_addr(fft_sdf_wr_addr),
+          .ram_wr_addr(fft_sdf_wr_addr_q),
           .ram_wr_data(fft_sdf_store_q),
           .ram_rd_en  (1'b1),
-          .ram_rd_addr(fft_sdf_rd_addr),
+          .ram_rd_addr(fft_sdf_rd_addr_q),
           .ram_rd_data(fft_sdf_rd_data)
       );
 
