@@ -50,6 +50,7 @@ include dv/unit/xform/unit.mk
 include dv/unit/ce_fft/unit.mk
 include dv/tb/tb.mk
 include dv/ce_tb/tb.mk
+include dv/ce_tb/perf.mk
 include dv/ce_chain/chain.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk

@@ -264,3 +264,87 @@ that the work on them turned up.
      - The lone-unit start is held during a discard in the same way.
      - Distributed cases ``dist_three_absent_hold`` and
        ``dist_three_absent_flush``.
+
+Channel estimator
+-----------------
+
+The estimator's plan was reviewed on its own, with the requirements, the plan
+and the detector's channel-stream, descriptor and format sections. The
+reviewer worked cases through the plan and found five faults, all fixed in the
+plan before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The sink holds ``m_chn_tready`` low during slot 0's output. Slot 1
+       waits for the output RAM after its IDFT, and slot 2's pilots are
+       accepted because the pilot RAMs are free. Nothing stopped slot 2's
+       IDFT from writing its taps and threshold level over slot 1's, so slot
+       1's DFT transformed slot 2's taps. Without backpressure, slots 9,000
+       cycles apart let the next IDFT overwrite taps the DFT was still
+       reading.
+     - high
+     - Every memory has one owner slot. The next IDFT starts only when the
+       DFT of the slot before has read its last tap and no longer needs its
+       level, and the next DFT only when the output RAM has been read out.
+     - Estimator cases ``sink_hold`` (sink held through a whole output phase
+       while two more slots' pilots arrive) and ``back_to_back``, every beat
+       against the model. Checker assertions ``a_tap_one_owner``,
+       ``a_tap_write_unowned``, ``a_tap_read_owned`` and
+       ``a_oram_write_owned`` in every run.
+   * - 2
+     - One pilot block with eight cyclic shifts gives each user N/8 taps, 32
+       at N = 256, which is the customer's prefix. A channel that fills the
+       prefix puts its last path into the next user's tap 0, and with
+       L = 31 and Q = 1 a 1 % path at delay 31 falls on the noise tap, so
+       the noise estimate comes out 33 to 257 times too high.
+     - high
+     - Two pilot blocks with a cover code (users 0 to 3 send +X +X, users 4
+       to 7 +X -X) and cyclic shifts of N/4. Windows of N/4 taps, L up to
+       3N/16, noise taps ``[L, L + Q)`` with ``L + Q <= N/4``.
+     - ``make measure-ce-accuracy`` with L = N/8 + 1 and paths up to delay
+       N/8 at every N, estimator case ``delay_edge`` (last path at N/8) and
+       the chained cases of ``make test-ce-chain``.
+   * - 3
+     - Q11.0 output rounding adds 1/6 LSB^2 per estimate. With ``noise_var``
+       0x01A3, N = 256 and L = 8 the twin's error is 3.27 LSB^2, so rounding
+       alone put the model 0.22 dB behind an unrounded twin, whatever the
+       internal arithmetic does.
+     - medium
+     - The 0.1 dB target compares against the twin's estimate rounded to
+       Q11.0, so it measures the internal arithmetic. The unrounded twin's
+       MSE is reported beside it, and the design specification fixes the
+       input level.
+     - ``make measure-ce-accuracy`` over the full grid, which reports both
+       figures.
+   * - 4
+     - The status entry was to carry the noise estimate, pushed about 2,350
+       cycles after the last pilot beat, and the slot's saturation counts,
+       known only at the end of the DFT phase 16,000 cycles later. Either
+       the counts were lost or the noise target was missed.
+     - medium
+     - The entry holds the noise estimate, tag and erased flag. Estimate
+       saturations go to per-user counters that move as the DFT phase
+       writes.
+     - Estimator cases ``est_sat`` and ``cnt_sat``, every status entry and
+       counter against the model.
+   * - 5
+     - The latency and rate targets assumed an idle estimator. With one data
+       block per slot at N = 256 the next slot's DFT waits for the output
+       RAM and its last beat leaves 59,500 cycles after its pilot, and at
+       CP = 0 eight block periods (32,000 cycles) are shorter than the DFT
+       and output phases (33,084).
+     - medium
+     - The noise and latency targets hold for slots of eight or more data
+       blocks (ten block periods between pilot pairs) at any CP. Shorter
+       slots hold the pilot stream back without loss.
+     - ``make measure-ce-perf`` (N = 64, 128 and 256, CP = 0 and N/8, eight
+       data blocks between slots: backpressure, noise and last-beat
+       latency) and estimator case ``back_to_back`` (short slots, no loss).

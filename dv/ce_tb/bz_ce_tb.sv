@@ -625,8 +625,9 @@ module bz_ce_tb;
             max_noise_latency
             ));
     if (max_pil_stall >= 0)
-      check(pil_stall <= max_pil_stall, $sformatf(
-            "pilot backpressure %0d cycles after first beats, target %0d", pil_stall, max_pil_stall
+      check(pil_stall + pil_first_wait <= max_pil_stall, $sformatf(
+            "pilot backpressure %0d cycles (%0d on first beats), target %0d",
+            pil_stall + pil_first_wait, pil_first_wait, max_pil_stall
             ));
 
     $display(

@@ -32,6 +32,9 @@ module bz_ce_in (
   localparam integer IN_ERR_INC_W = 2;
   localparam integer IN_GRP_W = 3;
   localparam integer IN_LAT = 5;
+  localparam integer IN_BUF_W = CE_AXIS_W + CE_PIL_TUSER_W + 1;
+  localparam integer IN_BUF_DEPTH = 4;
+  localparam integer IN_BUF_ADDR_W = 2;
   localparam integer IN_BEATS_INT = CE_NMAX * CE_NGRP - 1;
   localparam integer IN_LAST_GRP_INT = CE_NGRP - 1;
   localparam [CE_PIL_ADDR_W-1:0] IN_BEATS_MAX = IN_BEATS_INT[CE_PIL_ADDR_W-1:0];
@@ -84,7 +87,7 @@ module bz_ce_in (
   reg [CE_TAG_W-1:0] in_skip_tag_q;
   reg in_err_q;
 
-  // Framer decisions
+  // Decisions of the cycle
   reg in_pop;
   reg in_take_a;
   reg in_take_b;
@@ -143,9 +146,42 @@ module bz_ce_in (
   wire in_wr_a;
   wire in_wr_b;
 
+  // Input buffer
+  wire in_buf_in_ready;
+  wire in_buf_valid;
+  wire in_buf_ready;
+  wire [IN_BUF_W-1:0] in_buf_word;
+  wire [CE_AXIS_W-1:0] in_buf_data = in_buf_word[CE_AXIS_W-1:0];
+  wire [CE_PIL_TUSER_W-1:0] in_buf_user = in_buf_word[CE_AXIS_W+:CE_PIL_TUSER_W];
+  wire in_buf_last = in_buf_word[IN_BUF_W-1];
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Ready and valid tell all the framer needs of the buffer
+  wire [IN_BUF_ADDR_W:0] in_buf_level;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bz_fifo #(
+      .WIDTH (IN_BUF_W),
+      .DEPTH (IN_BUF_DEPTH),
+      .ADDR_W(IN_BUF_ADDR_W)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (s_pil_tvalid && rst_n),
+      .fifo_in_ready (in_buf_in_ready),
+      .fifo_in_data  ({s_pil_tlast, s_pil_tuser, s_pil_tdata}),
+      .fifo_out_valid(in_buf_valid),
+      .fifo_out_ready(in_buf_ready),
+      .fifo_out_data (in_buf_word),
+      .fifo_level    (in_buf_level)
+  );
+
+  // Ready follows the synchronized reset
+  assign s_pil_tready = rst_n && in_buf_in_ready;
+
   // First beat of a waiting packet
-  assign in_pkt_tag = s_pil_tuser[CE_BLK_W+:CE_TAG_W];
-  assign in_pkt_blk = s_pil_tuser[CE_BLK_W-1:0];
+  assign in_pkt_tag = in_buf_user[CE_BLK_W+:CE_TAG_W];
+  assign in_pkt_blk = in_buf_user[CE_BLK_W-1:0];
   assign in_tag_diff = in_pkt_tag - in_tag_q;
   assign in_pkt_behind = in_tag_diff[CE_TAG_W-1];
   assign in_pkt_ahead = !in_pkt_behind && (in_tag_diff != {CE_TAG_W{1'b0}});
@@ -155,7 +191,7 @@ module bz_ce_in (
   assign in_tok_free = !in_tok_valid_q && !in_tok_wait_q;
   assign in_ram_free = !in_ram_idft_q;
 
-  assign in_fire = (in_state_q == IN_DATA) && s_pil_tvalid && in_tready_q;
+  assign in_fire = (in_state_q == IN_DATA) && in_buf_valid && in_tready_q;
   assign in_last_beat = (in_beat_q == in_last_beat_q);
 
   // Framer decisions
@@ -173,7 +209,7 @@ module bz_ce_in (
 
     case (in_state_q)
       IN_HEAD: begin
-        if (s_pil_tvalid) begin
+        if (in_buf_valid) begin
           if (in_pkt_bad_blk || in_pkt_behind) begin
             // Between slots a discard also waits for the next descriptor
             if (in_blk_q || (ctrl_desc_valid && in_tok_free)) begin
@@ -231,13 +267,13 @@ module bz_ce_in (
 
       IN_DATA: begin
         if (in_fire) begin
-          if (s_pil_tlast && in_last_beat) begin
+          if (in_buf_last && in_last_beat) begin
             in_state_d   = IN_HEAD;
             in_slot_done = in_wr_blk_q;
             in_slot_end  = in_wr_blk_q;
-          end else if (s_pil_tlast || in_last_beat) begin
+          end else if (in_buf_last || in_last_beat) begin
             // Wrong length: a missing TLAST drops through the next one
-            in_state_d = s_pil_tlast ? IN_HEAD : IN_DROP;
+            in_state_d = in_buf_last ? IN_HEAD : IN_DROP;
             in_erase_slot = 1'b1;
             in_slot_end = in_wr_blk_q;
             in_slot_erased = !in_wr_blk_q;
@@ -247,7 +283,7 @@ module bz_ce_in (
       end
 
       default: begin
-        if (s_pil_tvalid && in_tready_q && s_pil_tlast) begin
+        if (in_buf_valid && in_tready_q && in_buf_last) begin
           in_state_d = IN_HEAD;
         end
       end
@@ -270,7 +306,7 @@ module bz_ce_in (
       in_state_q <= in_state_d;
       in_tready_q <= (in_state_d == IN_DATA) || (in_state_d == IN_DROP);
       in_err_q <= in_err_event;
-      if (in_state_q == IN_HEAD && s_pil_tvalid) begin
+      if (in_state_q == IN_HEAD && in_buf_valid) begin
         in_skip_tag_q <= in_pkt_tag;
       end
       if (in_slot_end) begin
@@ -284,7 +320,10 @@ module bz_ce_in (
     end
   end
 
-  assign s_pil_tready = in_tready_q;
+  // The framer's ready comes from a flop, so it looks at the first beat of a
+  // packet for one cycle before taking it. The input buffer hides that
+  // cycle from the stream, which keeps TREADY high at line rate.
+  assign in_buf_ready = in_tready_q;
   assign in_err_inc   = {{(IN_ERR_INC_W - 1) {1'b0}}, in_err_q};
 
   // Slot record and block set-up
@@ -420,7 +459,7 @@ module bz_ce_in (
       bz_ce_in_lane u_lane (
           .clk        (clk),
           .lane_load  (in_fire),
-          .lane_sample(s_pil_tdata[lane*CE_LANE_W+:CE_LANE_W]),
+          .lane_sample(in_buf_data[lane*CE_LANE_W+:CE_LANE_W]),
           .lane_table (in_table_s1),
           .lane_word  (in_word_s5[lane*CE_PIL_WORD_W+:CE_PIL_WORD_W])
       );
