@@ -67,6 +67,16 @@ QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1
 test-top-quick:
 	$(MAKE) test-top TOP_RUNS="$(QUICK_RUNS)"
 
+# A quick subset of the estimator's top-level runs, for its mutants
+CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1 \
+	back_to_back@1 sink_hold@1 status_full@1 desc_refused@1 reset_mid@1 \
+	pil_early_tlast@1 pil_missing_tlast@1 pil_b_without_a@1 pil_a_again@1 \
+	pil_block2@1 pil_tag_behind@1 pil_tag_ahead@1 random_1@1
+
+.PHONY: test-ce-quick
+test-ce-quick:
+	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)"
+
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb
 MUTANT_JOBS ?= $(shell nproc)

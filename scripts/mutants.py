@@ -13,9 +13,25 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
-KNOWN = os.path.join(ROOT, "dv", "mutants", "known.txt")
+MUTANT_DIR = os.path.join(ROOT, "dv", "mutants")
+
+# Each block has its own table, waivers and known survivors. The estimator's
+# units are the file name parts after bz_ce_ in rtl/ce.
+BLOCKS = {
+    "detector": {"prefix": "", "id": "M", "lint": "lint-central", "quick": "test-top-quick"},
+    "estimator": {"prefix": "ce_", "id": "E", "lint": "lint-estimator", "quick": "test-ce-quick"},
+}
+TABLE = os.path.join(MUTANT_DIR, "mutants.tsv")
+WAIVERS = os.path.join(MUTANT_DIR, "waivers.txt")
+KNOWN = os.path.join(MUTANT_DIR, "known.txt")
+
+
+def select_block(name):
+    global TABLE, WAIVERS, KNOWN
+    prefix = BLOCKS[name]["prefix"]
+    TABLE = os.path.join(MUTANT_DIR, prefix + "mutants.tsv")
+    WAIVERS = os.path.join(MUTANT_DIR, prefix + "waivers.txt")
+    KNOWN = os.path.join(MUTANT_DIR, prefix + "known.txt")
 WAIVER_LIMIT = 2
 EQUIVALENT = "equivalent:"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
@@ -50,11 +66,16 @@ SKIP = re.compile(
 )
 
 
-def rtl_files():
+CE_UNIT = re.compile(r"bz_ce_([a-z]+)")
+
+
+def rtl_files(block):
+    if block == "estimator":
+        return ce_files()
     found = []
     for unit in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         folder = os.path.join(ROOT, "rtl", unit)
-        if unit in ("include", "common", "top") or not os.path.isdir(folder):
+        if unit in ("include", "common", "top", "ce") or not os.path.isdir(folder):
             continue
         for name in sorted(os.listdir(folder)):
             path = os.path.join(folder, name)
@@ -65,6 +86,22 @@ def rtl_files():
             if "generated" in head.lower():
                 continue
             found.append((unit, os.path.relpath(path, ROOT)))
+    return found
+
+
+def ce_files():
+    found = []
+    folder = os.path.join(ROOT, "rtl", "ce")
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name)
+        match = CE_UNIT.match(name)
+        if not name.endswith(".v") or not match or match.group(1) == "top":
+            continue
+        with open(path) as handle:
+            head = handle.readline()
+        if "generated" in head.lower():
+            continue
+        found.append((match.group(1), os.path.relpath(path, ROOT)))
     return found
 
 
@@ -82,9 +119,9 @@ def mutate(text):
     return None
 
 
-def candidates():
+def candidates(block):
     rows = []
-    for unit, path in rtl_files():
+    for unit, path in rtl_files(block):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 text = text.rstrip("\n")
@@ -98,7 +135,13 @@ def candidates():
     return rows
 
 
-SHARES = {"ctrl": 4, "chan": 4, "mf": 4, "seq": 4, "solver": 4, "xform": 4, "demap": 4, "comb": 2}
+# Mutants a unit gets, as (control, data)
+SHARES = {
+    "detector": {"ctrl": (2, 2), "chan": (2, 2), "mf": (2, 2), "seq": (2, 2), "solver": (2, 2),
+                 "xform": (2, 2), "demap": (2, 2), "comb": (1, 1)},
+    "estimator": {"ctrl": (3, 2), "in": (2, 3), "idft": (2, 2), "noise": (2, 2), "dft": (2, 2),
+                  "out": (2, 2), "fft": (2, 2)},
+}
 
 
 def shuf(lines, count, source):
@@ -115,15 +158,15 @@ def shuf(lines, count, source):
 def draw(args):
     existing = load()
     taken = {(row["file"], row["line"]) for row in existing}
-    pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
+    pool = [row for row in candidates(args.block) if (row[2], str(row[3])) not in taken]
     # shuf reads its randomness from a fixed byte stream, so a draw repeats
     source = os.path.join(ROOT, "build", "mutants", "random.bin")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
         handle.write(random.Random(args.seed).randbytes(1 << 20))
     picked = []
-    for unit, share in SHARES.items():
-        for kind, count in (("control", (share + 1) // 2), ("data", share // 2)):
+    for unit, (controls, datas) in SHARES[args.block].items():
+        for kind, count in (("control", controls), ("data", datas)):
             keys = [str(i) for i, row in enumerate(pool) if row[0] == unit and row[1] == kind]
             got = shuf(keys, count, source)
             # a unit short of one kind takes the rest from the other
@@ -138,14 +181,14 @@ def draw(args):
         unit, kind, path, number, text, new = pool[int(key)]
         rows.append(
             {
-                "id": f"M{next_id:02d}",
+                "id": f"{BLOCKS[args.block]['id']}{next_id:02d}",
                 "unit": unit,
                 "kind": kind,
                 "file": path,
                 "line": str(number),
                 "old": text.strip(),
                 "new": new.strip(),
-                "test": args.test.get(unit, "test-top-quick"),
+                "test": args.test.get(unit, BLOCKS[args.block]["quick"]),
             }
         )
         next_id += 1
@@ -213,7 +256,7 @@ def id_notes(path):
     with open(path) as handle:
         for paragraph in handle.read().split("\n\n"):
             words = paragraph.split()
-            if len(words) > 1 and re.fullmatch(r"M\d+", words[0]):
+            if len(words) > 1 and re.fullmatch(r"[ME]\d+", words[0]):
                 found[words[0]] = " ".join(words[1:])
     return found
 
@@ -229,7 +272,7 @@ def prove_one(row, timeout):
     return "survived", "equivalence not proved: " + (proof.stdout + proof.stderr).strip()[-200:]
 
 
-def run_one(row, timeout, proof_timeout, waived):
+def run_one(row, timeout, proof_timeout, waived, block):
     if row["id"] in waived:
         return "waived", ""
     if row["test"].startswith(EQUIVALENT):
@@ -238,7 +281,7 @@ def run_one(row, timeout, proof_timeout, waived):
     copy_tree(dest)
     if not apply(row, dest):
         return "gone", "line changed since the draw"
-    lint = "lint-distributed" if row["unit"] == "comb" else "lint-central"
+    lint = "lint-distributed" if row["unit"] == "comb" else BLOCKS[block]["lint"]
     build = subprocess.run(["make", "-s", lint], cwd=dest, capture_output=True, text=True)
     if build.returncode != 0:
         return "no-build", build.stdout[-400:] + build.stderr[-400:]
@@ -278,7 +321,7 @@ def run(args):
         print(f"{len(waived)} waivers in {os.path.relpath(WAIVERS, ROOT)}, at most {WAIVER_LIMIT} allowed")
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_timeout, waived), rows))
+        results = list(pool.map(lambda row: run_one(row, args.timeout, args.proof_timeout, waived, args.block), rows))
     counts = {}
     for row, (verdict, detail) in zip(rows, results):
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {verdict} {detail}".rstrip())
@@ -310,8 +353,11 @@ def main():
     # The transform proofs take 3 to 7 minutes on a loaded machine
     run_parser.add_argument("--proof-timeout", type=int, default=1500)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    sub.add_parser("track")
+    track_parser = sub.add_parser("track")
+    for each in (draw_parser, run_parser, track_parser):
+        each.add_argument("--block", choices=sorted(BLOCKS), default="detector")
     args = parser.parse_args()
+    select_block(args.block)
     if args.command == "track":
         track(args)
         return 0
