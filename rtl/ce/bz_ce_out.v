@@ -55,6 +55,8 @@ module bz_ce_out (
   reg out_erase_q;
   reg out_rd_q;
   reg out_rd_last_q;
+  reg out_rd_q2;
+  reg out_rd_last_q2;
   reg [CE_TAG_W-1:0] out_tag_q;
   reg [CE_OUT_ADDR_W-1:0] out_last_addr_q;
   reg [CE_OUT_ADDR_W-1:0] out_addr_q;
@@ -72,13 +74,17 @@ module bz_ce_out (
   wire out_take_erased = out_take && dft_tok_rec[CE_REC_ERASED_BIT];
   wire [1:0] out_tok_ncode = dft_tok_rec[CE_REC_NCODE_LSB+:2];
 
-  // Count the read in flight as taken, ignoring this cycle's pop
-  wire out_room = (out_skid_level + {{SKID_ADDR_W{1'b0}}, out_rd_q}) <= SKID_ROOM;
+  // Count the reads in flight as taken, ignoring this cycle's pop
+  wire [SKID_ADDR_W:0] out_in_flight = {{SKID_ADDR_W{1'b0}}, out_rd_q} +
+      {{SKID_ADDR_W{1'b0}}, out_rd_q2};
+  wire out_room = (out_skid_level + out_in_flight) <= SKID_ROOM;
   wire out_rd = out_busy_q && out_room;
   wire out_rd_last = out_rd && (out_addr_q == out_last_addr_q);
   wire out_erase_push = out_erase_q && out_room;
 
-  assign out_tok_ready = !out_busy_q && !out_erase_q;
+  // The next token waits for the last read's request stage, so the tag that
+  // goes with the read data is still the old slot's
+  assign out_tok_ready = !out_busy_q && !out_erase_q && !out_rd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,6 +92,8 @@ module bz_ce_out (
       out_erase_q <= 1'b0;
       out_rd_q <= 1'b0;
       out_rd_last_q <= 1'b0;
+      out_rd_q2 <= 1'b0;
+      out_rd_last_q2 <= 1'b0;
       out_addr_q <= {CE_OUT_ADDR_W{1'b0}};
       out_tag_q <= {CE_TAG_W{1'b0}};
       out_last_addr_q <= {CE_OUT_ADDR_W{1'b0}};
@@ -111,38 +119,62 @@ module bz_ce_out (
       end
       out_rd_q <= out_rd;
       out_rd_last_q <= out_rd_last;
+      out_rd_q2 <= out_rd_q;
+      out_rd_last_q2 <= out_rd_last_q;
       // An erased slot reads nothing but still releases the RAM, because the
       // DFT phase waits for one release per token before it takes the next
       out_ram_release <= out_rd_last || out_take_erased;
     end
   end
 
-  // Output RAM, shared with the DFT's write port
+  // Output RAM, shared with the DFT's write port. Each bank takes its
+  // request from registers of its own, because one address net to all 64
+  // macros of the RAM misses the clock. Writes and reads pass the same stage,
+  // so their order is kept.
   wire out_ram_en = dft_out_wr_en || out_rd;
   wire [CE_OUT_ADDR_W-1:0] out_ram_addr = dft_out_wr_en ? dft_out_wr_addr : out_addr_q;
   wire [ROW_W-1:0] out_rd_data;
 
   generate
     for (lane = 0; lane < CE_NLANE; lane = lane + 1) begin : g_out_bank
+      (* keep *) reg out_bank_en_q;
+      (* keep *) reg out_bank_we_q;
+      (* keep *) reg [CE_OUT_ADDR_W-1:0] out_bank_addr_q;
+      reg [CE_EST_WORD_W-1:0] out_bank_wdata_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_bank_en_q <= 1'b0;
+        end else begin
+          out_bank_en_q <= out_ram_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        out_bank_we_q <= dft_out_wr_en;
+        out_bank_addr_q <= out_ram_addr;
+        out_bank_wdata_q <= dft_out_wr_data[lane*CE_EST_WORD_W+:CE_EST_WORD_W];
+      end
+
       bz_ram_sp #(
           .WIDTH (CE_EST_WORD_W),
           .DEPTH (CE_OUT_DEPTH),
           .ADDR_W(CE_OUT_ADDR_W)
       ) u_out_ram (
           .clk      (clk),
-          .ram_en   (out_ram_en),
-          .ram_we   (dft_out_wr_en),
-          .ram_addr (out_ram_addr),
-          .ram_wdata(dft_out_wr_data[lane*CE_EST_WORD_W+:CE_EST_WORD_W]),
+          .ram_en   (out_bank_en_q),
+          .ram_we   (out_bank_we_q),
+          .ram_addr (out_bank_addr_q),
+          .ram_wdata(out_bank_wdata_q),
           .ram_rdata(out_rd_data[lane*CE_EST_WORD_W+:CE_EST_WORD_W])
       );
     end
   endgenerate
 
   // Skid FIFO. A read's data and an erase beat never push in the same cycle,
-  // because an erased token is only taken while no read is issued.
-  wire out_skid_push = out_rd_q || out_erase_push;
-  wire [SKID_W-1:0] out_skid_in_data = out_rd_q ? {out_rd_last_q, out_tag_q, out_rd_data} :
+  // because an erased token is only taken once the last read's data is in.
+  wire out_skid_push = out_rd_q2 || out_erase_push;
+  wire [SKID_W-1:0] out_skid_in_data = out_rd_q2 ? {out_rd_last_q2, out_tag_q, out_rd_data} :
       {1'b1, out_tag_q, {ROW_W{1'b0}}};
   wire out_load = !m_chn_tvalid || m_chn_tready;
 
