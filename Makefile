@@ -56,7 +56,12 @@ include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
+include dv/formal/ce_formal.mk
 include dv/cov/cov.mk
+include dv/cov/ce_cov.mk
+
+# The estimator's coverage runs before the detector's report is judged
+coverage: | coverage-ce
 
 # A quick subset of the top-level runs, for the mutants
 QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \
@@ -77,13 +82,24 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 test-ce-quick:
 	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)"
 
+# The estimator's proofs run with the detector's
+formal: formal-ce
+
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb
 MUTANT_JOBS ?= $(shell nproc)
 
-.PHONY: mutants
-mutants:
+# The estimator's own table, dv/mutants/ce_mutants.tsv
+CE_MUTANT_UNITS ?= ctrl in idft noise dft out fft
+
+.PHONY: mutants mutants-detector mutants-estimator
+mutants: mutants-detector mutants-estimator
+
+mutants-detector:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+mutants-estimator:
+	$(PYTHON) scripts/mutants.py run --block estimator --units $(CE_MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

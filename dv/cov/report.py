@@ -86,11 +86,13 @@ def summarize(tool, path, annotate_dir):
         text=True,
         check=True,
     )
-    figures = {"line": (0, 0), "branch": (0, 0)}
+    figures = {}
     for text in result.stdout.splitlines():
         match = SUMMARY.match(text)
         if match:
             figures[match.group(1)] = (int(match.group(3)), int(match.group(4)))
+    if set(figures) != {"line", "branch"}:
+        sys.exit(f"no line and branch summary for {path}")
     return figures
 
 
@@ -111,14 +113,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--tool", default="verilator_coverage")
-    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--exclude", required=True, nargs="+")
     parser.add_argument("--work", required=True)
     parser.add_argument("--min", type=float, default=90.0)
-    parser.add_argument("--plan-instance", default="u_bz_cover_chk")
+    parser.add_argument("--plan-instance", nargs="+", default=["u_bz_cover_chk"])
     parser.add_argument("--results", nargs="*", default=[])
     args = parser.parse_args()
 
-    rules = read_exclusions(args.exclude)
+    rules = [rule for path in args.exclude for rule in read_exclusions(path)]
     points = read_points(args.data)
     os.makedirs(args.work, exist_ok=True)
     failed = []
@@ -159,6 +161,8 @@ def main():
     write_points(total_path, rtl)
     total = summarize(args.tool, total_path, os.path.join(args.work, "annotate"))
     report.append(row("total", total))
+    if not total["line"][1]:
+        failed.append("no RTL line points in the data")
     for kind in ("line", "branch"):
         value = percent(*total[kind])
         if value < args.min:
@@ -178,19 +182,26 @@ def main():
 
     # Test plan cover points
     report.append("")
+    # With several plan instances each point is named with its instance
+    instances = args.plan_instance
     plan = defaultdict(int)
     other = defaultdict(int)
+    found = set()
     for fields, count in points:
         if fields.get("t") != "user":
             continue
         hier = fields.get("h", "")
-        if args.plan_instance in hier:
-            plan[hier.split(args.plan_instance + ".", 1)[-1]] += count
+        owner = next((name for name in instances if name in hier), None)
+        if owner:
+            found.add(owner)
+            name = hier.split(owner + ".", 1)[-1]
+            plan[f"{owner}.{name}" if len(instances) > 1 else name] += count
         else:
             other[hier] += count
-    if not plan:
-        failed.append(f"no cover points under {args.plan_instance}")
-    report.append(f"cover points of {args.plan_instance}:")
+    for name in instances:
+        if name not in found:
+            failed.append(f"no cover points under {name}")
+    report.append(f"cover points of {', '.join(instances)}:")
     for name in sorted(plan):
         report.append(f"  {plan[name]:>10}  {name}")
         if not plan[name]:
