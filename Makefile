@@ -80,7 +80,7 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 
 .PHONY: test-ce-quick
 test-ce-quick:
-	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)"
+	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)" CE_FAIL_FAST=1
 
 # The estimator's proofs run with the detector's
 formal: formal-ce

@@ -8,6 +8,10 @@ CE_TB_CASE_SRC ?= dv/tests/cases/ce
 CE_TB_GEN := $(PYTHON) dv/ce_model/gen.py
 CE_TB_MODEL_SRC := $(wildcard dv/ce_model/*.py dv/ce_model/*/*.py)
 
+# With CE_FAIL_FAST set, the first failed run stops make, which the mutant
+# runs use to save time on a killed mutant.
+CE_FAIL_FAST ?=
+
 # Every case runs once with the sink of its meta.json. A run is CASE@SEED, or
 # CASE@SEED@SINK to force the sink (random, ready). The extra runs take the
 # reset case through all three release offsets (the seed modulo 3) and give
@@ -64,7 +68,7 @@ $(CE_TB_BUILD)/runs/%.result: ce-tb-force | $(CE_TB_STAMPS)
 	  $(call sim_cmd,$(CE_TB_FILELIST),$(CE_TB_TOP),$(ce_seed),$(SIM_RANDOM_INIT_OPT)$(ce_seed) $(ce_run_args)) \
 	  > $(@:.result=.log) 2>&1 && grep -q "case $(ce_case): PASSED" $(@:.result=.log); \
 	then echo PASS > $@; else echo FAIL > $@; fi; \
-	echo "$$(cat $@) $*"
+	echo "$$(cat $@) $*"$(if $(CE_FAIL_FAST),; grep -q PASS $@)
 
 ce_judge = pass=0; fail=0; \
 	for r in $(1); do \
