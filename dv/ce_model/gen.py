@@ -24,7 +24,7 @@ REGS = dict(ID=F.R_ID, DESC_SIZE=F.R_DESC_SIZE, DESC_ROOT=F.R_DESC_ROOT, DESC_WI
             ERR_DESC=F.R_ERR_DESC, ERR_PIL=F.R_ERR_PIL, SLOTS_DONE=F.R_SLOTS_DONE,
             **{"EST_SAT{}".format(u): F.R_EST_SAT + 4 * u for u in range(F.NUSR)})
 FINAL_CHECKS = ["ERR_DESC", "ERR_PIL", "SLOTS_DONE"] + ["EST_SAT{}".format(u) for u in range(F.NUSR)] + \
-    ["QUEUE", "STATUS", "IRQ_STATUS"]
+    ["QUEUE", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "ID"]
 SETTLE_CYCLES = 32
 
 

@@ -231,6 +231,106 @@ Both were run on the netlist of the released RTL from `make synth`
 (1,391,750 cells, +94.7 ps at data pins).
 
 
+## Channel estimator
+
+The channel estimator is a companion block with its own top (`bz_ce_top`),
+file list (`rtl/estimator.f`), registers, queue and interrupt. It takes the
+two pilot blocks of a slot from all 64 antennas, removes the Zadoff-Chu pilot,
+keeps each user's taps in the delay domain, measures the noise on the taps
+between them, and returns one 12-bit estimate per antenna, user and
+subcarrier. Its output stream has exactly the format of the detector's
+channel stream and its noise estimate that of the detector's `noise_var`, so
+the two chain without glue. It reuses the RAM wrappers, FIFO and reset
+synchronizer of `rtl/common`, the detector's counter and twiddle table, and
+changes no detector RTL.
+
+```
+ s_pil 256b --> [bz_ce_in: framing, ZC, y conj(X)] --> pilot RAMs A, B (8 banks each)
+                                                          |
+               [bz_ce_idft: S, D, 8 IDFT lanes] --kept taps--> tap RAM
+                     | noise taps
+               [bz_ce_noise: noise_var, threshold level] --> status FIFO
+                                                          |
+               [bz_ce_dft: threshold, 8 DFT lanes] --estimates--> output RAM
+                                                          |
+               [bz_ce_out: (k, g, u) order] --> m_chn 256b (the detector's s_chn format)
+ APB4 <--> [bz_ce_ctrl: registers, descriptor queue, status FIFO, counters, irq]
+```
+
+### Features
+
+- N = 64, 128 or 256, root q, kept taps L (1 to 3N/16), noise taps Q = 2^m,
+  threshold factor T and user mask, all per slot from a four-deep descriptor
+  queue.
+- Two pilot blocks with a cover code and cyclic shifts of N/4: a window of N/4
+  taps per user, enough for a channel that fills a prefix of N/8.
+- Exact noise sum over 64 x 8 x Q taps, mean by shift, UQ14.2 noise estimate
+  in a four-deep status FIFO. Threshold at T times the mean noise-tap power.
+- Sixteen radix-2^2 transform lanes of one sample per cycle with 22-bit
+  samples, eight for the IDFT and eight for the DFT.
+- One owner slot per memory (pilot RAMs, tap RAM, output RAM), so a stalled
+  sink holds the pilot stream back and never loses or overwrites a slot.
+- The detector's tag rules on the pilot stream. A damaged slot gives a status
+  entry with its erased flag and a one-beat channel packet, which the detector
+  takes as an erased slot.
+
+The specification is in `doc/ce_interface.rst` (ports, streams, registers,
+reset), `doc/ce_design.rst` (formats and arithmetic),
+`doc/ce_microarchitecture.rst` and `doc/ce_test_plan.rst`. Software sees the
+block through `sw/bz_ce_regs.h`.
+
+### Running
+
+The estimator's checks are part of the CI targets above. Its own targets:
+
+```
+make test-ce-model          # model tests (pytest), transforms against numpy.fft
+make test-ce-fft            # transform lane unit testbench, bit-exact against the model
+make test-ce-top            # top-level runs against the model, from random initial state
+make test-ce-chain          # the estimator into the central build, LLRs against both models
+make coverage-ce formal-ce mutants-estimator
+make measure-ce-accuracy    # model against its double-precision twin
+make measure-ce-perf        # line-rate runs of the RTL
+make synth-unit SYN_UNIT=bz_ce_top
+```
+
+### Measured results
+
+Accuracy (model, `make measure-ce-accuracy`): N = 64, 128 and 256, L = N/8 + 1
+with paths up to delay N/8 and L = N/16 with paths within L - 1, SNR 0, 10, 20
+and 30 dB, power spreads of 0 and 20 dB, T = 0, 100 slots per point, at the
+detector's test level. All 48 points pass.
+
+| Target | Limit | Worst over the grid |
+|---|---|---|
+| Estimate MSE per user, model against the twin rounded to Q11.0 | 0.1 dB | 0.006 dB |
+| Mean noise estimate, model against the twin | 2 % | 1.09 % (SNR 0 dB, where noise_var clamps at 65535 in part of the slots) |
+
+The unrounded twin is 0.06 to 0.15 dB better than the rounded one at SNR
+30 dB and under 0.01 dB better at 10 dB and below, which is the cost of the
+12-bit output.
+
+Line rate (RTL, `make measure-ce-perf`): four slots each at N = 64, 128 and
+256, CP = 0 and N/8, pilots paced over their block periods with eight data
+blocks' time between slots and a ready sink. Every beat, status entry and
+counter matches the model.
+
+| N | Pilot backpressure | Noise estimate after last pilot beat | Last channel beat after last pilot beat | Limit |
+|---|---|---|---|---|
+| 64 | 0 | 1,156 cycles | 9,452 | 10,500 |
+| 128 | 0 | 2,246 cycles | 18,797 | 20,500 |
+| 256 | 0 | 4,424 cycles (limit 5,000) | 37,486 | 40,000 |
+
+Bit-exact agreement (RTL): `make test-ce-top` runs 27 cases (36 runs) against
+the model, among them every N, L, Q, T and mask changing between back-to-back
+slots, a path at delay N/8, a user 20 dB down, saturating estimates, the sink
+held through a whole output phase while two more slots' pilots arrive, every
+kind of damaged pilot packet, tags wrapping, refused descriptors, a full
+queue, a full status FIFO and reset in mid-slot. Every channel beat, status
+entry and counter matched. `make test-ce-chain` runs three chained cases
+(slots changing N and modulations, a short A and a B without its A), and every
+LLR matched the two models chained.
+
 ## Known issues
 
 | Issue | Figure and reason |
