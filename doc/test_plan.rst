@@ -256,9 +256,8 @@ still written, and any error message in its log marks the run as failed.
 Files or lines left out are listed in ``dv/cov/exclusions.txt``, one per line
 with its reason. These are the simulation models of the RAM macros, the three
 generated constant tables, functions that are only called in localparams (their
-bodies run at elaboration, so their counters stay at zero), a decode arm and a
-shift range guard that cannot be reached, and the hold arms of ``bz_mul``,
-whose enables every instance ties high.
+bodies run at elaboration, so their counters stay at zero), and a decode arm
+and a shift range guard that cannot be reached.
 
 Results
 -------

@@ -7,10 +7,8 @@ module bz_mul #(
     parameter integer B_W = 18
 ) (
     input  wire                      clk,
-    input  wire                      mul_load,
     input  wire signed [    A_W-1:0] mul_a,
     input  wire signed [    B_W-1:0] mul_b,
-    input  wire                      mul_step,
     output reg signed  [A_W+B_W-1:0] mul_p
 );
 
@@ -18,16 +16,12 @@ module bz_mul #(
   (* keep *) reg signed [B_W-1:0] mul_b_q;
 
   always @(posedge clk) begin
-    if (mul_load) begin
-      mul_a_q <= mul_a;
-      mul_b_q <= mul_b;
-    end
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
   end
 
   always @(posedge clk) begin
-    if (mul_step) begin
-      mul_p <= mul_a_q * mul_b_q;
-    end
+    mul_p <= mul_a_q * mul_b_q;
   end
 
 endmodule

@@ -163,37 +163,29 @@ module bz_sol_back (
 
         bz_mul u_rr (
             .clk(clk),
-            .mul_load(1'b1),
             .mul_a(l_re),
             .mul_b(e_re),
-            .mul_step(1'b1),
             .mul_p(rr_q)
         );
 
         bz_mul u_ii (
             .clk(clk),
-            .mul_load(1'b1),
             .mul_a(l_im),
             .mul_b(e_im),
-            .mul_step(1'b1),
             .mul_p(ii_q)
         );
 
         bz_mul u_ri (
             .clk(clk),
-            .mul_load(1'b1),
             .mul_a(l_re),
             .mul_b(e_im),
-            .mul_step(1'b1),
             .mul_p(ri_q)
         );
 
         bz_mul u_ir (
             .clk(clk),
-            .mul_load(1'b1),
             .mul_a(l_im),
             .mul_b(e_re),
-            .mul_step(1'b1),
             .mul_p(ir_q)
         );
 

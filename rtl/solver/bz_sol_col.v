@@ -480,19 +480,15 @@ module bz_sol_col (
       // Each square reads two copies of its operand
       bz_mul u_sq_re (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(mi_sel[MW-1:0]),
           .mul_b(mi_sel[MW-1:0]),
-          .mul_step(1'b1),
           .mul_p(sq_re_q)
       );
 
       bz_mul u_sq_im (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(mi_sel[2*MW-1:MW]),
           .mul_b(mi_sel[2*MW-1:MW]),
-          .mul_step(1'b1),
           .mul_p(sq_im_q)
       );
 
@@ -594,10 +590,8 @@ module bz_sol_col (
 
       bz_mul u_tp (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a({1'b0, a_sel}),
           .mul_b({1'b0, m_sel}),
-          .mul_step(1'b1),
           .mul_p(tp_q)
       );
 

@@ -135,37 +135,29 @@ module bz_sol_upd (
 
       bz_mul u_rr (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(a_sel[MW-1:0]),
           .mul_b(b_sel[MW-1:0]),
-          .mul_step(1'b1),
           .mul_p(rr_q)
       );
 
       bz_mul u_ii (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(a_sel[2*MW-1:MW]),
           .mul_b(b_sel[2*MW-1:MW]),
-          .mul_step(1'b1),
           .mul_p(ii_q)
       );
 
       bz_mul u_ri (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(a_sel[MW-1:0]),
           .mul_b(b_sel[2*MW-1:MW]),
-          .mul_step(1'b1),
           .mul_p(ri_q)
       );
 
       bz_mul u_ir (
           .clk(clk),
-          .mul_load(1'b1),
           .mul_a(a_sel[2*MW-1:MW]),
           .mul_b(b_sel[MW-1:0]),
-          .mul_step(1'b1),
           .mul_p(ir_q)
       );
 
