@@ -34,6 +34,7 @@ bz_fifo             flop FIFO with valid/ready on both sides
 bz_recip            pipelined F18 reciprocal of the design specification
 bz_mul              signed product in a stage of its own, behind operand registers
                     of its own
+bz_cmul             the four partial products of a complex product, one bz_mul each
 =================== ===============================================================
 
 ``bz_recip`` has ports ``clk``, ``rst_n``, ``rcp_in_valid``, ``rcp_in_m[16:0]``,
@@ -48,8 +49,14 @@ scaling products a copy.
 ``bz_mul`` takes its operands into registers of its own and registers their
 product in the next cycle, two cycles from input to output. An operand that
 several products share is therefore held once per product. The keep on these registers stops synthesis from joining them back
-into one register of wide fan-out. The solver's complex multipliers are built
-from it.
+into one register of wide fan-out.
+
+``bz_cmul`` takes two complex operands ``{Im, Re}`` and returns the products
+``Re Re``, ``Im Im``, ``Re Im`` and ``Im Re`` of four ``bz_mul``, with the same
+two cycles of latency. The solver's front end, trailing updates and back
+substitution use it for every complex product, and each adds the four terms
+with the signs it needs, because the updates form ``a conj(b)`` as well as
+``a b`` on the same multiplier.
 
 Descriptor queue and cursors
 ----------------------------

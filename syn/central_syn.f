@@ -7,6 +7,7 @@ rtl/common/bz_fifo.v
 rtl/common/bz_recip_table.v
 rtl/common/bz_recip.v
 rtl/common/bz_mul.v
+rtl/common/bz_cmul.v
 -f rtl/ctrl/files.f
 -f rtl/chan/files.f
 -f rtl/mf/files.f

@@ -5,6 +5,7 @@ rtl/common/bz_fifo.v
 rtl/common/bz_recip_table.v
 rtl/common/bz_recip.v
 rtl/common/bz_mul.v
+rtl/common/bz_cmul.v
 rtl/common/macros/fakeram7_2048x39.v
 rtl/common/macros/fakeram7_256x256.v
 rtl/common/macros/fakeram7_256x32.v

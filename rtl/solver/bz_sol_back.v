@@ -142,10 +142,6 @@ module bz_sol_back (
         };
         wire [2*BZ_CPLX_W-1:0] opnd_b;
         wire [2*BZ_CPLX_W-1:0] opnd_sel;
-        wire signed [MW-1:0] l_re = opnd_sel[MW-1:0];
-        wire signed [MW-1:0] l_im = opnd_sel[2*MW-1:MW];
-        wire signed [MW-1:0] e_re = opnd_sel[3*MW-1:2*MW];
-        wire signed [MW-1:0] e_im = opnd_sel[4*MW-1:3*MW];
         wire signed [PW-1:0] rr_q;
         wire signed [PW-1:0] ii_q;
         wire signed [PW-1:0] ri_q;
@@ -161,32 +157,14 @@ module bz_sol_back (
 
         assign opnd_sel = bk_vld[SEL_STAGE] ? opnd_a : opnd_b;
 
-        bz_mul u_rr (
+        bz_cmul u_cm (
             .clk(clk),
-            .mul_a(l_re),
-            .mul_b(e_re),
-            .mul_p(rr_q)
-        );
-
-        bz_mul u_ii (
-            .clk(clk),
-            .mul_a(l_im),
-            .mul_b(e_im),
-            .mul_p(ii_q)
-        );
-
-        bz_mul u_ri (
-            .clk(clk),
-            .mul_a(l_re),
-            .mul_b(e_im),
-            .mul_p(ri_q)
-        );
-
-        bz_mul u_ir (
-            .clk(clk),
-            .mul_a(l_im),
-            .mul_b(e_re),
-            .mul_p(ir_q)
+            .cmul_a(opnd_sel[2*MW-1:0]),
+            .cmul_b(opnd_sel[4*MW-1:2*MW]),
+            .cmul_rr(rr_q),
+            .cmul_ii(ii_q),
+            .cmul_ri(ri_q),
+            .cmul_ir(ir_q)
         );
 
         assign bk_prod[(m*BZ_NUSR+i)*4*PW+:4*PW] = {ir_q, ri_q, ii_q, rr_q};

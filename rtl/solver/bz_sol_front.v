@@ -420,32 +420,14 @@ module bz_sol_front (
           lower_q <= lower_sel_q;
         end
 
-        bz_mul u_rr (
+        bz_cmul u_cm (
             .clk(clk),
-            .mul_a(g_sel[MW-1:0]),
-            .mul_b(x_sel[MW-1:0]),
-            .mul_p(rr_q)
-        );
-
-        bz_mul u_ii (
-            .clk(clk),
-            .mul_a(g_sel[2*MW-1:MW]),
-            .mul_b(x_sel[2*MW-1:MW]),
-            .mul_p(ii_q)
-        );
-
-        bz_mul u_ri (
-            .clk(clk),
-            .mul_a(g_sel[MW-1:0]),
-            .mul_b(x_sel[2*MW-1:MW]),
-            .mul_p(ri_q)
-        );
-
-        bz_mul u_ir (
-            .clk(clk),
-            .mul_a(g_sel[2*MW-1:MW]),
-            .mul_b(x_sel[MW-1:0]),
-            .mul_p(ir_q)
+            .cmul_a(g_sel),
+            .cmul_b(x_sel),
+            .cmul_rr(rr_q),
+            .cmul_ii(ii_q),
+            .cmul_ri(ri_q),
+            .cmul_ir(ir_q)
         );
 
         // -G x, with G = conj(go) below the diagonal. The sign of the

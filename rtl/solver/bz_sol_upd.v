@@ -133,32 +133,14 @@ module bz_sol_upd (
         end
       end
 
-      bz_mul u_rr (
+      bz_cmul u_cm (
           .clk(clk),
-          .mul_a(a_sel[MW-1:0]),
-          .mul_b(b_sel[MW-1:0]),
-          .mul_p(rr_q)
-      );
-
-      bz_mul u_ii (
-          .clk(clk),
-          .mul_a(a_sel[2*MW-1:MW]),
-          .mul_b(b_sel[2*MW-1:MW]),
-          .mul_p(ii_q)
-      );
-
-      bz_mul u_ri (
-          .clk(clk),
-          .mul_a(a_sel[MW-1:0]),
-          .mul_b(b_sel[2*MW-1:MW]),
-          .mul_p(ri_q)
-      );
-
-      bz_mul u_ir (
-          .clk(clk),
-          .mul_a(a_sel[2*MW-1:MW]),
-          .mul_b(b_sel[MW-1:0]),
-          .mul_p(ir_q)
+          .cmul_a(a_sel),
+          .cmul_b(b_sel),
+          .cmul_rr(rr_q),
+          .cmul_ii(ii_q),
+          .cmul_ri(ri_q),
+          .cmul_ir(ir_q)
       );
 
       assign upd_cm_prod[jj*4*PW+:4*PW] = {ir_q, ri_q, ii_q, rr_q};

@@ -23,6 +23,7 @@ rtl/common/bz_fifo.v
 rtl/common/bz_recip_table.v
 rtl/common/bz_recip.v
 rtl/common/bz_mul.v
+rtl/common/bz_cmul.v
 -f rtl/$(call pnr_dir,$(1))/files.f
 endef
 

@@ -2,7 +2,7 @@
 
 SOLVER_TEST_DIR := $(BUILD)/solver-test
 SOLVER_SEED ?= 1
-SOLVER_RTL_F := rtl/common/bz_recip_table.v rtl/common/bz_recip.v rtl/common/bz_mul.v $(filter %.v,$(shell cat rtl/solver/files.f))
+SOLVER_RTL_F := rtl/common/bz_recip_table.v rtl/common/bz_recip.v rtl/common/bz_mul.v rtl/common/bz_cmul.v $(filter %.v,$(shell cat rtl/solver/files.f))
 
 .PHONY: test-solver lint-solver
 
