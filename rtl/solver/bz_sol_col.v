@@ -100,24 +100,41 @@ module bz_sol_col (
 
   assign col_valid_out = col_vld[BZ_SOL_COL_LAT];
 
-  // Pivot clamp
-  wire signed [DT_W-1:0] col_dt = col_p_in[PJJ*CACC_W+BZ_L_FRAC+:DT_W];
-  wire signed [DT_W-1:0] col_floor_ext = {{(DT_W - DW) {1'b0}}, col_floor_in};
-  wire col_low = col_dt < col_floor_ext;
-  wire col_high = !col_dt[DT_W-1] && (|col_dt[DT_W-2:DW]);
-
-  reg [DW-1:0] col_d_s1;
-  reg [BZ_NUSR-1:0] col_piv_s1;
+  // Pivot inputs
+  // The pivot, the floor and the clamp events are registered at the ports,
+  // and the clamp is formed in stage 1 ahead of the normalization. The ports
+  // come from other layout units, and a compare right behind them missed the
+  // port budget.
+  reg signed [DT_W-1:0] col_dt_s1;
+  reg [DW-1:0] col_floor_s1;
+  reg [BZ_NUSR-1:0] col_piv_in_s1;
 
   always @(posedge clk) begin
+    col_dt_s1 <= col_p_in[PJJ*CACC_W+BZ_L_FRAC+:DT_W];
+    col_floor_s1 <= col_floor_in;
+    col_piv_in_s1 <= col_piv_in;
+  end
+
+  // Pivot clamp
+  wire signed [DT_W-1:0] col_floor_ext = {{(DT_W - DW) {1'b0}}, col_floor_s1};
+  wire col_low = col_dt_s1 < col_floor_ext;
+  wire col_high = !col_dt_s1[DT_W-1] && (|col_dt_s1[DT_W-2:DW]);
+
+  reg [DW-1:0] col_d_s1;
+  reg [BZ_NUSR-1:0] col_piv_s2;
+
+  always @(*) begin
     if (col_low) begin
-      col_d_s1 <= col_floor_in;
+      col_d_s1 = col_floor_s1;
     end else if (col_high) begin
-      col_d_s1 <= {DW{1'b1}};
+      col_d_s1 = {DW{1'b1}};
     end else begin
-      col_d_s1 <= col_dt[DW-1:0];
+      col_d_s1 = col_dt_s1[DW-1:0];
     end
-    col_piv_s1 <= col_piv_in | ({{(BZ_NUSR - 1) {1'b0}}, col_low} << COL);
+  end
+
+  always @(posedge clk) begin
+    col_piv_s2 <= col_piv_in_s1 | ({{(BZ_NUSR - 1) {1'b0}}, col_low} << COL);
   end
 
   // Normalize the pivot
@@ -237,12 +254,12 @@ module bz_sol_col (
 
   bz_sol_hold #(
       .WIDTH(BZ_NUSR),
-      .DEPTH(BZ_SOL_COL_LAT - 1)
+      .DEPTH(BZ_SOL_COL_LAT - 2)
   ) u_piv_dly (
       .clk(clk),
       .rst_n(rst_n),
-      .hold_in_valid(col_vld[1]),
-      .hold_in(col_piv_s1),
+      .hold_in_valid(col_vld[2]),
+      .hold_in(col_piv_s2),
       .hold_out(col_piv_out)
   );
 
@@ -479,14 +496,14 @@ module bz_sol_col (
 
       // Each square reads two copies of its operand
       bz_mul u_sq_re (
-          .clk(clk),
+          .clk  (clk),
           .mul_a(mi_sel[MW-1:0]),
           .mul_b(mi_sel[MW-1:0]),
           .mul_p(sq_re_q)
       );
 
       bz_mul u_sq_im (
-          .clk(clk),
+          .clk  (clk),
           .mul_a(mi_sel[2*MW-1:MW]),
           .mul_b(mi_sel[2*MW-1:MW]),
           .mul_p(sq_im_q)
@@ -589,7 +606,7 @@ module bz_sol_col (
       end
 
       bz_mul u_tp (
-          .clk(clk),
+          .clk  (clk),
           .mul_a({1'b0, a_sel}),
           .mul_b({1'b0, m_sel}),
           .mul_p(tp_q)
