@@ -9,6 +9,10 @@ SIM_TOP_OPT = --top
 SIM_RANDOM_INIT_OPT = --two-state=random:
 SIM_LINT = $(SIM) sim --lint-only
 
+# Start of every error line in the simulator's log: $error, $fatal and failed
+# assertions
+SIM_ERROR_RE = ^(ERROR|FATAL):
+
 # sim_cmd(file list, top, seed, extra options)
 sim_cmd = $(SIM_RUN) +incdir+rtl/include -f $(1) $(SIM_TOP_OPT) $(2) $(SIM_SEED_OPT) $(3) $(4)
 
