@@ -43,6 +43,17 @@ backpressure), ``ready`` (always ready) or ``freeze`` (long stalls that freeze
 a pass midway). Every case runs with a random sink and a random initial state,
 and ``make test-top`` adds the extra runs of ``TOP_EXTRA_RUNS``.
 
+Every check of the testbench has a name (``backpressure``, ``latency``,
+``counters`` and so on), which its error message carries. At the end of a
+failed run the testbench lists the failed checks, with ``scoreboard`` for LLR
+mismatches, ``checker`` for the bound checkers' failures and ``watchdog`` for
+a stalled stream. A run that fails today is listed in
+``dv/tests/known_failures.txt`` with the one check it fails and the reason.
+Such a run is reported but does not fail the target only when that check is
+the only one listed and every error message of its log is that check's own,
+so an LLR mismatch or a failed assertion in a listed run still fails the
+target. ``make test-judge`` checks this judgement on made-up logs.
+
 Features
 --------
 
@@ -249,7 +260,8 @@ must reach 90% of its line points and 90% of its branch points in total, and
 the report gives the figures per file and per unit together with the list of
 points never reached. The target fails on a failed run, a total under 90% or
 a cover point of the table above that was never hit. The runs listed in
-``dv/tests/known_failures.txt`` are reported but left out of that judgement.
+``dv/tests/known_failures.txt`` are judged as in ``make test-top`` and then
+left out of the report's own judgement.
 A coverage run goes on past a failed check, so the data of a failed run is
 still written, and any error message in its log marks the run as failed.
 

@@ -64,8 +64,10 @@ $(COV_BUILD)/dist-runs/%.dat: $(COV_BUILD)/dist/Vbz_tbd cov-force | $(DIST_STAMP
 	touch $@; echo "$$(cat $(@:.dat=.result)) $* (coverage)"
 
 # Merge and report. The report fails on a failed run that is not a known
-# failure, a total under COV_MIN or a cover point never hit.
+# failure, a total under COV_MIN or a cover point never hit. A known failure
+# must fail its listed check alone, as in test-top.
 coverage: $(COV_TOP_DATA) $(COV_DIST_DATA)
+	@$(call tb_judge,$(filter $(COV_BUILD)/top-runs/%,$(^:.dat=.result)),$(TB_VL_ERROR_RE))
 	@$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$(for f in $^; do [ -s $$f ] && echo $$f; done)
 	@$(COV_REPORT) --data $(COV_BUILD)/merged.dat --exclude $(COV_EXCLUDE) --min $(COV_MIN) \
 	  --work $(COV_BUILD)/report \

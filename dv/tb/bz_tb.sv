@@ -197,10 +197,16 @@ module bz_tb;
   bit           case_done = 0;
   bit           probe_done = 0;
 
-  task automatic check(input bit condition, input string text);
+  // Every check has a name, so a known failure can be matched to the one
+  // check it is listed for.
+  int           failed_checks       [string];
+  string        failed_list;
+
+  task automatic check(input string name, input bit condition, input string text);
     if (!condition) begin
       errors++;
-      $error("[tb] case %s: %s", case_name, text);
+      failed_checks[name]++;
+      $error("[tb] case %s: %s check: %s", case_name, name, text);
     end
   endtask
 
@@ -342,7 +348,7 @@ module bz_tb;
                            input bit expect_error = 0);
     bit err;
     u_apb.write(addr, data, err);
-    check(err == expect_error, $sformatf(
+    check("apb", err == expect_error, $sformatf(
           "write 0x%03h = %08h: PSLVERR %0d, expected %0d", addr, data, err, expect_error));
   endtask
 
@@ -350,7 +356,7 @@ module bz_tb;
                           input bit expect_error = 0);
     bit err;
     u_apb.read(addr, data, err);
-    check(err == expect_error, $sformatf(
+    check("apb", err == expect_error, $sformatf(
           "read 0x%03h: PSLVERR %0d, expected %0d", addr, err, expect_error));
   endtask
 
@@ -358,13 +364,13 @@ module bz_tb;
     logic [31:0] value;
     reg_read(BZ_R_QUEUE, value);
     queue_level = value[2:0];
-    check(value[2:0] <= QueueDepth, $sformatf("QUEUE level %0d", value[2:0]));
-    check(value[16] == (value[2:0] == QueueDepth), $sformatf(
+    check("queue", value[2:0] <= QueueDepth, $sformatf("QUEUE level %0d", value[2:0]));
+    check("queue", value[16] == (value[2:0] == QueueDepth), $sformatf(
           "QUEUE full bit %0d with level %0d", value[16], value[2:0]));
-    check(value[7:4] == accepted % 16, $sformatf(
+    check("queue", value[7:4] == accepted % 16, $sformatf(
           "QUEUE next tag %0d after %0d accepted pushes", value[7:4], accepted));
     if (value[2:0] > 0)
-      check(value[11:8] == (accepted - value[2:0]) % 16, $sformatf(
+      check("queue", value[11:8] == (accepted - value[2:0]) % 16, $sformatf(
             "QUEUE oldest tag %0d with level %0d after %0d accepted pushes",
             value[11:8],
             value[2:0],
@@ -376,17 +382,18 @@ module bz_tb;
   task automatic check_register_map();
     logic [31:0] value;
     reg_read(BZ_R_ID, value);
-    check(value == IdRelease, $sformatf("ID reads %08h", value));
+    check("registers", value == IdRelease, $sformatf("ID reads %08h", value));
     reg_write(BZ_R_ID, 32'hFFFF_FFFF);
     reg_read(BZ_R_ID, value);
-    check(value == IdRelease, $sformatf("ID reads %08h after a write", value));
+    check("registers", value == IdRelease, $sformatf("ID reads %08h after a write", value));
     reg_read(BZ_R_BUILD, value);
-    check(value[0] == 1'b0, $sformatf("BUILD reads %08h in the central build", value));
+    check("registers", value[0] == 1'b0, $sformatf("BUILD reads %08h in the central build", value));
     reg_read(12'h00C, value, 1);
-    check(value == 32'h0, $sformatf("unlisted address 0x00C reads %08h", value));
+    check("registers", value == 32'h0, $sformatf("unlisted address 0x00C reads %08h", value));
     reg_write(12'hFFC, 32'h1234_5678, 1);
     reg_read(BZ_R_LATE_TIMEOUT, value);
-    check(value[15:0] == 16'd4096, $sformatf("LATE_TIMEOUT reset value %0d", value[15:0]));
+    check("registers", value[15:0] == 16'd4096, $sformatf(
+          "LATE_TIMEOUT reset value %0d", value[15:0]));
     reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
   endtask
 
@@ -406,7 +413,7 @@ module bz_tb;
         end
       end
       u_apb.write(BZ_R_DESC_PUSH, 32'h1, err);
-      check(err == desc_reject[i], $sformatf(
+      check("descriptor", err == desc_reject[i], $sformatf(
             "descriptor %0d (%08h %08h %08h %08h): PSLVERR %0d, expected %0d",
             i,
             desc_size[i],
@@ -441,7 +448,7 @@ module bz_tb;
       address = register_address(counter_name[i]);
       if (address < 0) $fatal(1, "[tb] unknown register %s in counters.txt", counter_name[i]);
       reg_read(address[11:0], value);
-      check(value == counter_value[i], $sformatf(
+      check("counters", value == counter_value[i], $sformatf(
             "%s reads %0d, expected %0d", counter_name[i], value, counter_value[i]));
 
       // The interrupt bit of each counter class is set once the class has counted.
@@ -486,13 +493,13 @@ module bz_tb;
     if (counters_listed == 20) irq_known[BZ_IRQ_CNT_SAT] = 1;
 
     reg_read(BZ_R_IRQ_STATUS, value);
-    check((value[8:0] & irq_known) == (irq_expected & irq_known), $sformatf(
+    check("irq", (value[8:0] & irq_known) == (irq_expected & irq_known), $sformatf(
           "IRQ_STATUS reads %03h, expected %03h in bits %03h", value[8:0], irq_expected, irq_known
           ));
-    check(value[BZ_IRQ_RU_LATE] == 1'b0 && value[BZ_IRQ_RU_FRAME] == 1'b0, $sformatf(
+    check("irq", value[BZ_IRQ_RU_LATE] == 1'b0 && value[BZ_IRQ_RU_FRAME] == 1'b0, $sformatf(
           "IRQ_STATUS reads %03h, radio-unit bits set in the central build", value[8:0]));
     @(posedge clk);
-    check(irq == (value[8:0] != 0), $sformatf(
+    check("irq", irq == (value[8:0] != 0), $sformatf(
           "irq is %0d with IRQ_STATUS %03h and every source enabled", irq, value[8:0]));
   endtask
 
@@ -504,18 +511,19 @@ module bz_tb;
     if (counter_name.size() == 0) return;
     cleared = 0;
     foreach (counter_value[i])
-    if (counter_value[i] > 0) begin
-      cleared = i;
-      break;
-    end
+      if (counter_value[i] > 0) begin
+        cleared = i;
+        break;
+      end
     reg_write(register_address(counter_name[cleared]), 32'h0);
     reg_read(register_address(counter_name[cleared]), value);
-    check(value == 0, $sformatf("%s reads %0d after a clear", counter_name[cleared], value));
+    check("counters", value == 0, $sformatf(
+          "%s reads %0d after a clear", counter_name[cleared], value));
 
     foreach (counter_name[i]) begin
       if (i == cleared) continue;
       reg_read(register_address(counter_name[i]), value);
-      check(value == counter_value[i], $sformatf(
+      check("counters", value == counter_value[i], $sformatf(
             "%s reads %0d after %s was cleared, expected %0d",
             counter_name[i],
             value,
@@ -534,26 +542,29 @@ module bz_tb;
     reg_read(BZ_R_STATUS_TAG, tag_before);
     for (int u = 0; u < 8; u++) begin
       reg_read(BZ_R_GAMMA0 + 4 * u, value);
-      check(value == (status_lines > 0 ? status_last[2+u] : 0), $sformatf(
+      check("status", value == (status_lines > 0 ? status_last[2+u] : 0), $sformatf(
             "GAMMA%0d reads %05h, expected %05h", u, value, status_lines > 0 ? status_last[2+u] : 0
             ));
       reg_read(BZ_R_RHO0 + 4 * u, value);
-      check(value == (status_lines > 0 ? status_last[10+u] : 0), $sformatf(
+      check("status", value == (status_lines > 0 ? status_last[10+u] : 0), $sformatf(
             "RHO%0d reads %04h, expected %04h", u, value, status_lines > 0 ? status_last[10+u] : 0
             ));
     end
     reg_read(BZ_R_STATUS_TAG, tag_after);
-    check(tag_before == tag_after, $sformatf(
+    check("status", tag_before == tag_after, $sformatf(
           "STATUS_TAG changed from %08h to %08h after the drain", tag_before, tag_after));
     if (status_lines > 0)
-      check(tag_after == {updates, 7'd0, 1'b1, status_last[0][3:0], status_last[1][3:0]}, $sformatf(
+      check("status", tag_after == {updates, 7'd0, 1'b1, status_last[0][3:0], status_last[1][3:0]},
+            $sformatf(
             "STATUS_TAG reads %08h, expected tag %0d blk %0d valid, %0d updates",
             tag_after,
             status_last[0],
             status_last[1],
             status_lines
             ));
-    else check(tag_after == 0, $sformatf("STATUS_TAG reads %08h with no status update", tag_after));
+    else
+      check("status", tag_after == 0, $sformatf(
+            "STATUS_TAG reads %08h with no status update", tag_after));
   endtask
 
   // Symbol time of every antenna packet, (N + CP) samples at 30.72 Msps on the
@@ -606,7 +617,7 @@ module bz_tb;
     if (desc_size.size() > 0) begin
       reg_write(BZ_R_DESC_NOISE, desc_noise[0]);
       reg_read(BZ_R_DESC_NOISE, value);
-      check(value[15:0] == desc_noise[0][15:0], $sformatf(
+      check("descriptor", value[15:0] == desc_noise[0][15:0], $sformatf(
             "DESC_NOISE reads %04h after the first write of %04h", value[15:0], desc_noise[0][15:0]
             ));
     end
@@ -640,7 +651,8 @@ module bz_tb;
     for (int edge_index = 1; edge_index <= 3; edge_index++) begin
       @(posedge clk);
       if (edge_index <= 2) begin
-        check(!pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq, $sformatf(
+        check("reset", !pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq,
+              $sformatf(
               "edge %0d after release: pready %0d ant_tready %0d chn_tready %0d llr_tvalid %0d irq %0d",
               edge_index,
               pready,
@@ -649,17 +661,17 @@ module bz_tb;
               m_llr_tvalid,
               irq
               ));
-        check(psel && (penable == (edge_index == 2)), $sformatf(
+        check("reset", psel && (penable == (edge_index == 2)), $sformatf(
               "edge %0d after release: APB psel %0d penable %0d", edge_index, psel, penable));
       end else begin
-        check(pready && psel && penable, $sformatf(
+        check("reset", pready && psel && penable, $sformatf(
               "edge after R: pready %0d psel %0d penable %0d, the first access must complete here",
               pready,
               psel,
               penable
               ));
       end
-      check(s_chn_tvalid || u_chn.done(), "channel beat not offered out of reset");
+      check("reset", s_chn_tvalid || u_chn.done(), "channel beat not offered out of reset");
     end
     probe_done = 1;
     $display("[tb] case %s: reset release probed, first access completed at the edge after R",
@@ -683,7 +695,7 @@ module bz_tb;
                case_name, u_ant.mid_packet() ? "busy" : "idle", s_chn_tvalid ? "busy" : "idle",
                queue_level);
     end
-    check(!case_done, "the case drained before the reset could cut it");
+    check("reset", !case_done, "the case drained before the reset could cut it");
     case ($unsigned(
         seed
     ) % 3)
@@ -696,7 +708,7 @@ module bz_tb;
 
     // The reset asserts asynchronously, so the ports drop before the next edge.
     #0.1;
-    check(!pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq, $sformatf(
+    check("reset", !pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq, $sformatf(
           "0.1 ns into reset: pready %0d ant_tready %0d chn_tready %0d llr_tvalid %0d irq %0d",
           pready,
           s_ant_tready,
@@ -782,7 +794,7 @@ module bz_tb;
       wait (u_mon.watchdog_fired);
       begin
         wait (cycle_limit > 0 && u_mon.cycle >= cycle_limit);
-        check(0, $sformatf("not drained within the cycle limit of %0d", cycle_limit));
+        check("drain", 0, $sformatf("not drained within the cycle limit of %0d", cycle_limit));
       end
     join_any
     disable main_run;
@@ -795,23 +807,26 @@ module bz_tb;
       check_status();
       check_counter_clear();
     end else begin
-      if (u_mon.watchdog_fired) errors++;
+      if (u_mon.watchdog_fired) begin
+        errors++;
+        failed_checks["watchdog"]++;
+      end
       u_sb.final_check();
     end
 
-    if (reset_test) check(probe_done, "the reset release was not probed");
+    if (reset_test) check("reset", probe_done, "the reset release was not probed");
 
     // targets
     u_mon.report(case_name);
     if (max_latency > 0)
-      check(u_mon.latency_count > 0 && u_mon.latency_max <= max_latency, $sformatf(
+      check("latency", u_mon.latency_count > 0 && u_mon.latency_max <= max_latency, $sformatf(
             "block latency %0d cycles over %0d blocks, target %0d",
             u_mon.latency_max,
             u_mon.latency_count,
             max_latency
             ));
     if (max_ant_stall >= 0)
-      check(u_mon.ant_stall_running <= max_ant_stall, $sformatf(
+      check("backpressure", u_mon.ant_stall_running <= max_ant_stall, $sformatf(
             "antenna backpressure %0d cycles after the first beat, target %0d",
             u_mon.ant_stall_running,
             max_ant_stall
@@ -823,9 +838,17 @@ module bz_tb;
           u_sink.freezes,
           u_sink.stall_cycles
       );
+    if (u_sb.errors > 0) failed_checks["scoreboard"] += u_sb.errors;
+    if (u_dut.u_top_chk.failures > 0) failed_checks["checker"] += u_dut.u_top_chk.failures;
     errors += u_sb.errors + u_dut.u_top_chk.failures;
-    if (errors == 0) $display("[tb] case %s: PASSED", case_name);
-    else $display("[tb] case %s: FAILED, %0d errors", case_name, errors);
+    if (errors == 0) begin
+      $display("[tb] case %s: PASSED", case_name);
+    end else begin
+      failed_list = "";
+      foreach (failed_checks[name]) failed_list = {failed_list, " ", name};
+      $display("[tb] case %s: FAILED, %0d errors", case_name, errors);
+      $display("[tb] case %s: failed checks:%s", case_name, failed_list);
+    end
     $finish;
   end
 

@@ -67,25 +67,20 @@ $(TB_BUILD)/runs/%.result: tb-force | $(TB_STAMPS)
 	then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$$(cat $@) $*"
 
-# Runs that fail today, each listed with its reason. They are reported as
-# failed but do not fail the target; any other failure does.
-TB_KNOWN_FAIL := $(shell awk 'BEGIN { RS = "" } { print $$1 }' dv/tests/known_failures.txt)
-tb_judge = pass=0; fail=0; unlisted=0; \
-	for r in $(1); do \
-	  name=$$(basename $$r .result); \
-	  if grep -q PASS $$r; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); \
-	    case " $(TB_KNOWN_FAIL) " in \
-	      *" $$name "*) echo "known failure: $$name (dv/tests/known_failures.txt)";; \
-	      *) unlisted=$$((unlisted + 1));; \
-	    esac; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$unlisted -eq 0 ]
+# Runs that fail today, each listed with the one check it fails and the
+# reason. Such a run is reported as failed but does not fail the target, as
+# long as that check is the only one that failed and every error message of
+# its log is that check's. Any other failure fails the target.
+TB_KNOWN_FAILURES := dv/tests/known_failures.txt
+TB_KNOWN_FAIL := $(shell awk 'BEGIN { RS = "" } { print $$1 }' $(TB_KNOWN_FAILURES))
+tb_judge = $(PYTHON) dv/tb/judge_runs.py --known $(TB_KNOWN_FAILURES) --errors '$(2)' $(1)
+
+# Error lines of a Verilator run's log. They can start with the time, as in
+# "[3] %Error: ...", so the pattern is not anchored.
+TB_VL_ERROR_RE := %(Error|Fatal)
 
 test-top: $(TB_RESULTS)
-	@$(call tb_judge,$(TB_RESULTS))
+	@$(call tb_judge,$(TB_RESULTS),$(SIM_ERROR_RE))
 
 # The same runs on a Verilator build, which later carries coverage.
 $(TB_VL_DIR)/Vbz_tb: tb-force
@@ -94,13 +89,24 @@ $(TB_VL_DIR)/Vbz_tb: tb-force
 	  --top-module $(TB_TOP) -Mdir $(TB_VL_DIR) -o Vbz_tb $(TB_VL_FLAGS) > $(TB_VL_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TB_VL_DIR)/build.log; false)
 
+# Verilator stops at the first error by default. These runs go on, so that a
+# known failure still prints its failed checks, and pass only without any
+# error line.
 $(TB_BUILD)/vl-runs/%.result: $(TB_VL_DIR)/Vbz_tb | $(TB_STAMPS)
 	@mkdir -p $(@D)
 	@if [ -f $(TB_BUILD)/gen/$(tb_case).stamp ] && \
-	  $(TB_VL_DIR)/Vbz_tb +verilator+seed+$(tb_seed) +verilator+rand+reset+2 $(tb_run_args) \
-	  > $(@:.result=.log) 2>&1 && grep -q "case $(tb_case): PASSED" $(@:.result=.log); \
+	  $(TB_VL_DIR)/Vbz_tb +verilator+seed+$(tb_seed) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	  $(tb_run_args) > $(@:.result=.log) 2>&1 && grep -q "case $(tb_case): PASSED" $(@:.result=.log) && \
+	  ! grep -Eq '$(TB_VL_ERROR_RE)' $(@:.result=.log); \
 	then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$$(cat $@) $* (verilator)"
 
 test-top-verilator: $(TB_VL_RESULTS)
-	@$(call tb_judge,$(TB_VL_RESULTS))
+	@$(call tb_judge,$(TB_VL_RESULTS),$(TB_VL_ERROR_RE))
+
+# The known-failure judgement itself, on made-up logs
+.PHONY: test-judge
+test: test-judge
+
+test-judge:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tb/tests

@@ -153,7 +153,8 @@ on every block of these runs and of the `make measure-perf` and
 `make measure-perf-dist` runs, in LLRs, status and counters. Two central runs,
 `switch_n256_n64` and `switch_n256_n128`, fail their backpressure check (see
 the known issues) and are reported as known failures
-(`dv/tests/known_failures.txt`) without failing the target.
+(`dv/tests/known_failures.txt`) without failing the target. Any other error in
+those runs, such as an LLR mismatch, still fails it.
 
 The solver unit testbench compares the RTL's D and L of every column with the
 model's on 1,088 subcarriers and checks the LDL^H error bound of the design
