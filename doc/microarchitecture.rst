@@ -116,8 +116,9 @@ Signal                        Width  Meaning
 ============================= ====== ==============================================
 mf_h_rd_en, mf_h_rd_plane     1, 1   H^H read of all eight banks
 mf_h_rd_addr                  11     word k*8+g
-chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
-                                     antenna a at [24a+23:24a] as {Q12, I12}
+chan_h_rd_data                1536   three cycles after the read, bank u at
+                                     [192u+191:192u], antenna a at [24a+23:24a]
+                                     as {Q12, I12}
 mf_gexp_rd_en                 1      exponent read
 mf_gexp_rd_buf                2      exponent buffer
 mf_gexp_rd_addr               8      exponent address
@@ -130,6 +131,13 @@ chan_g_rd_data                1156   next cycle, straight into the solver
 seq_gbuf_release              1      pulse: last pass of a slot left the solver
 seq_gbuf_release_idx          2
 ============================= ====== ==============================================
+
+The H^H read is registered where it enters ``bz_chan`` and again where the
+words leave it, because the 80 bank macros span the whole unit and neither the
+request nor the plane select of the words fits in one cycle with the wire
+between the units. Each beat in ``bz_mf`` waits two cycles after its read, so
+it meets its words in the same stage as with a one-cycle read, and its
+exponent read leaves after that wait.
 
 The G word holds ``gd[u]`` at ``[18u+17:18u]``, off-diagonal ``o`` at
 ``144 + 36o + 35 .. 144 + 36o`` as ``{Im, Re}``, and ``s`` at the top four bits.

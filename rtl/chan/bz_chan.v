@@ -361,6 +361,28 @@ module bz_chan (
     end
   end
 
+  // H^H read request
+  // The read is registered at the ports on both sides, because the banks
+  // are spread over the whole unit and neither the request nor the plane
+  // select of the read words fits in a cycle with the wire to the matched
+  // filter. The words leave three cycles after the request.
+  reg chan_h_rd_en_q;
+  reg chan_h_rd_plane_q;
+  reg [BZ_H_ADDR_W-1:0] chan_h_rd_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_h_rd_en_q <= 1'b0;
+    end else begin
+      chan_h_rd_en_q <= mf_h_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    chan_h_rd_plane_q <= mf_h_rd_plane;
+    chan_h_rd_addr_q  <= mf_h_rd_addr;
+  end
+
   // H^H planes. The loader writes one bank of its plane while the matched
   // filter reads all banks of the other plane.
   reg chan_rd_plane_q;
@@ -369,8 +391,8 @@ module bz_chan (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_rd_plane_q <= 1'b0;
-    end else if (mf_h_rd_en) begin
-      chan_rd_plane_q <= mf_h_rd_plane;
+    end else if (chan_h_rd_en_q) begin
+      chan_rd_plane_q <= chan_h_rd_plane_q;
     end
   end
 
@@ -378,7 +400,7 @@ module bz_chan (
     for (gp = 0; gp < BZ_NPLANE; gp = gp + 1) begin : g_plane
       for (gu = 0; gu < BZ_NUSR; gu = gu + 1) begin : g_bank
         wire bank_wr = chan_wr_q && (chan_plane_q == gp) && (chan_wr_user_q == gu);
-        wire bank_rd = mf_h_rd_en && (mf_h_rd_plane == gp);
+        wire bank_rd = chan_h_rd_en_q && (chan_h_rd_plane_q == gp);
 
         bz_ram_sp #(
             .WIDTH (BZ_H_WORD_W),
@@ -388,7 +410,7 @@ module bz_chan (
             .clk(clk),
             .ram_en(bank_wr || bank_rd),
             .ram_we(bank_wr),
-            .ram_addr(bank_wr ? chan_wr_addr_q : mf_h_rd_addr),
+            .ram_addr(bank_wr ? chan_wr_addr_q : chan_h_rd_addr_q),
             .ram_wdata(chan_wr_data_q),
             .ram_rdata(chan_h_all[(gp*BZ_NUSR+gu)*BZ_H_WORD_W+:BZ_H_WORD_W])
         );
@@ -396,8 +418,14 @@ module bz_chan (
     end
   endgenerate
 
-  assign chan_h_rd_data = chan_rd_plane_q ? chan_h_all[BZ_NUSR*BZ_H_WORD_W+:BZ_NUSR*BZ_H_WORD_W] :
-      chan_h_all[0+:BZ_NUSR*BZ_H_WORD_W];
+  reg [BZ_NUSR*BZ_H_WORD_W-1:0] chan_h_rd_data_q;
+
+  always @(posedge clk) begin
+    chan_h_rd_data_q <= chan_rd_plane_q ? chan_h_all[BZ_NUSR*BZ_H_WORD_W+:BZ_NUSR*BZ_H_WORD_W] :
+        chan_h_all[0+:BZ_NUSR*BZ_H_WORD_W];
+  end
+
+  assign chan_h_rd_data = chan_h_rd_data_q;
 
   // Gram engine and normalization
   wire [CHAN_K_W-1:0] chan_norm_k;

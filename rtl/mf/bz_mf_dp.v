@@ -87,13 +87,65 @@ module bz_mf_dp (
   genvar gu;
   genvar ga;
 
-  // Reads of this beat, the H^H words always and the exponent on the first group
+  // H^H read of this beat
   assign mf_h_rd_en = dp_in_valid;
   assign mf_h_rd_plane = dp_in_plane;
   assign mf_h_rd_addr = {dp_in_k, dp_in_group};
-  assign mf_gexp_rd_en = dp_in_valid && (dp_in_group == 3'd0);
-  assign mf_gexp_rd_buf = dp_in_gbuf;
-  assign mf_gexp_rd_addr = dp_in_k;
+
+  // Beat waiting for its H^H words
+  // The channel unit registers the H^H read at both ends of its port, so the
+  // words come three cycles after the read. The beat waits two cycles here
+  // and then meets them in stage 2 as before.
+  reg dp_valid_w1;
+  reg dp_valid_w2;
+  reg dp_end_w1;
+  reg dp_end_w2;
+  reg [BZ_AXIS_W-1:0] dp_y_w1;
+  reg [BZ_AXIS_W-1:0] dp_y_w2;
+  reg [MF_K_W-1:0] dp_k_w1;
+  reg [MF_K_W-1:0] dp_k_w2;
+  reg [2:0] dp_group_w1;
+  reg [2:0] dp_group_w2;
+  reg [MF_GBUF_W-1:0] dp_gbuf_w1;
+  reg [MF_GBUF_W-1:0] dp_gbuf_w2;
+  reg [MF_ZBUF_W-1:0] dp_zbuf_w1;
+  reg [MF_ZBUF_W-1:0] dp_zbuf_w2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_valid_w1 <= 1'b0;
+      dp_valid_w2 <= 1'b0;
+      dp_end_w1   <= 1'b0;
+      dp_end_w2   <= 1'b0;
+    end else begin
+      dp_valid_w1 <= dp_in_valid;
+      dp_valid_w2 <= dp_valid_w1;
+      dp_end_w1   <= dp_in_end;
+      dp_end_w2   <= dp_end_w1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dp_in_valid) begin
+      dp_y_w1 <= dp_in_y;
+      dp_k_w1 <= dp_in_k;
+      dp_group_w1 <= dp_in_group;
+      dp_gbuf_w1 <= dp_in_gbuf;
+      dp_zbuf_w1 <= dp_in_zbuf;
+    end
+    if (dp_valid_w1) begin
+      dp_y_w2 <= dp_y_w1;
+      dp_k_w2 <= dp_k_w1;
+      dp_group_w2 <= dp_group_w1;
+      dp_gbuf_w2 <= dp_gbuf_w1;
+      dp_zbuf_w2 <= dp_zbuf_w1;
+    end
+  end
+
+  // Exponent read on the first group
+  assign mf_gexp_rd_en   = dp_valid_w2 && (dp_group_w2 == 3'd0);
+  assign mf_gexp_rd_buf  = dp_gbuf_w2;
+  assign mf_gexp_rd_addr = dp_k_w2;
 
   // Control pipeline, indexed by stage
   reg [NSTAGE-1:2] dp_valid_q;
@@ -114,16 +166,16 @@ module bz_mf_dp (
       dp_valid_q <= {(NSTAGE - 2) {1'b0}};
       dp_end_q   <= {(NSTAGE - 1) {1'b0}};
     end else begin
-      dp_valid_q <= {dp_sub_done_s7, dp_valid_q[6:2], dp_in_valid};
-      dp_end_q   <= {dp_end_q[NSTAGE-1:2], dp_in_end};
+      dp_valid_q <= {dp_sub_done_s7, dp_valid_q[6:2], dp_valid_w2};
+      dp_end_q   <= {dp_end_q[NSTAGE-1:2], dp_end_w2};
     end
   end
 
   always @(posedge clk) begin
-    if (dp_in_valid) begin
-      dp_k_q[2] <= dp_in_k;
-      dp_group_q[2] <= dp_in_group;
-      dp_zbuf_q[2] <= dp_in_zbuf;
+    if (dp_valid_w2) begin
+      dp_k_q[2] <= dp_k_w2;
+      dp_group_q[2] <= dp_group_w2;
+      dp_zbuf_q[2] <= dp_zbuf_w2;
     end
     if (dp_valid_q[2]) begin
       dp_exp_q[3] <= dp_exp_s2;
@@ -156,8 +208,8 @@ module bz_mf_dp (
   reg [BZ_AXIS_W-1:0] dp_y_s3;
 
   always @(posedge clk) begin
-    if (dp_in_valid) begin
-      dp_y_s2 <= dp_in_y;
+    if (dp_valid_w2) begin
+      dp_y_s2 <= dp_y_w2;
     end
     if (dp_valid_q[2]) begin
       dp_y_s3 <= dp_y_s2;
