@@ -112,18 +112,21 @@ hold for the RTL.
 
 `make measure-perf` runs the central build with the antenna stream paced at
 line rate ((N + CP) x 15.625 cycles a block, CP = N/8), an always-ready LLR sink and every user at 256-QAM,
-checks every LLR against the model and judges each target itself.
+checks every LLR against the model and judges each target itself. The
+figures below and those of the slot switches are of the RTL with the H^H read
+registered at both ports of the channel unit, which made every latency two
+cycles longer than in release 1.0.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
-| N = 256, four passes, 50 blocks in four-block slots | none, 12,000 cycles, 85 % | 0 | 11,084 | 89.7 % |
-| N = 128, four passes, 50 blocks | none, 12,000 cycles, 85 % | 0 | 6,767 | 89.2 % |
-| N = 64, four passes, 50 blocks | none, 12,000 cycles, 85 % | 0 | 3,530 | 88.9 % |
+| N = 256, four passes, 50 blocks in four-block slots | none, 12,000 cycles, 85 % | 0 | 11,086 | 89.7 % |
+| N = 128, four passes, 50 blocks | none, 12,000 cycles, 85 % | 0 | 6,769 | 89.2 % |
+| N = 64, four passes, 50 blocks | none, 12,000 cycles, 85 % | 0 | 3,532 | 88.9 % |
 
 One to four passes are sustained at line rate at every N: the twelve 12- and
 18-block runs of one to four passes at N = 64, 128 and 256 see no input
-backpressure, with worst latencies of 983 to 3,530 cycles at N = 64, 1,758 to
-6,155 at N = 128 and 3,280 to 11,084 at N = 256. With an always-ready sink the
+backpressure, with worst latencies of 985 to 3,532 cycles at N = 64, 1,760 to
+6,157 at N = 128 and 3,282 to 11,086 at N = 256. With an always-ready sink the
 transforms never waited for the LLR FIFO.
 
 `make measure-perf-dist` runs the distributed build at N = 256, four passes,
@@ -137,11 +140,11 @@ flight and check input backpressure and latency:
 
 | Case | Input backpressure | Worst latency | Result |
 |---|---|---|---|
-| `switch_n256_n64` | 11,124 cycles | 11,489 | fails on backpressure (known issue) |
-| `switch_n256_n128` | 7,723 cycles | 11,503 | fails on backpressure (known issue) |
-| `switch_n64_n256` | 0 | 11,084 | pass |
-| `switch_n128_n256` | 0 | 11,084 | pass |
-| `switch_p4_p1_n64` | 0 | 3,530 | pass |
+| `switch_n256_n64` | 11,132 cycles | 11,491 | fails on backpressure (known issue) |
+| `switch_n256_n128` | 7,725 cycles | 11,505 | fails on backpressure (known issue) |
+| `switch_n64_n256` | 0 | 11,086 | pass |
+| `switch_n128_n256` | 0 | 11,086 | pass |
+| `switch_p4_p1_n64` | 0 | 3,532 | pass |
 
 ### Bit-exact agreement (RTL)
 
@@ -236,7 +239,7 @@ Both were run on the netlist of the released RTL from `make synth`
 
 | Issue | Figure and reason |
 |---|---|
-| Antenna backpressure at a line-rate switch from N = 256 to a smaller N | `make test-top`, cases `switch_n256_n64` and `switch_n256_n128`: the stream is held back 11,124 and 7,723 cycles, while every LLR matches the model and the worst latency stays within 12,000 cycles. The new blocks wait for the older blocks' passes under the N-switch rule, and the four z buffers and four block contexts, sized for N = 256, cannot hold them. Splitting the z buffers and contexts at small N as the xbar and sbar buffers are split touches the matched filter, the combiner and both tops, and was not done. The two runs are listed in dv/tests/known_failures.txt and reported as failed without failing the target. |
+| Antenna backpressure at a line-rate switch from N = 256 to a smaller N | `make test-top`, cases `switch_n256_n64` and `switch_n256_n128`: the stream is held back 11,132 and 7,725 cycles, while every LLR matches the model and the worst latency stays within 12,000 cycles. The new blocks wait for the older blocks' passes under the N-switch rule, and the four z buffers and four block contexts, sized for N = 256, cannot hold them. Splitting the z buffers and contexts at small N as the xbar and sbar buffers are split touches the matched filter, the combiner and both tops, and was not done. The two runs are listed in dv/tests/known_failures.txt and reported as failed without failing the target. |
 | A line-rate switch from N = 64 to N = 256 needs a pause | The N = 256 channel estimates take 16,404 cycles to load while the slot before streams, and the longest N = 64 slot lasts 15,750 cycles, so `switch_n64_n256` idles the antenna stream for one N = 64 block period before the switch. This follows from the channel stream's width. |
 | Timing depends on the synthesis margin | `make synth-unit SYN_UNIT=bz_solver` without the margin leaves 2,292 failing endpoints (-198.3 ps) inside single 18x18 products, where one operand bit drives 18 to 23 gates. |
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
