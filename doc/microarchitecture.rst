@@ -34,6 +34,7 @@ bz_fifo             flop FIFO with valid/ready on both sides
 bz_recip            pipelined F18 reciprocal of the design specification
 bz_mul              signed product in a stage of its own, behind operand registers
                     of its own
+bz_cmul             the four partial products of a complex product, one bz_mul each
 =================== ===============================================================
 
 ``bz_recip`` has ports ``clk``, ``rst_n``, ``rcp_in_valid``, ``rcp_in_m[16:0]``,
@@ -48,8 +49,14 @@ scaling products a copy.
 ``bz_mul`` takes its operands into registers of its own and registers their
 product in the next cycle, two cycles from input to output. An operand that
 several products share is therefore held once per product. The keep on these registers stops synthesis from joining them back
-into one register of wide fan-out. The solver's complex multipliers are built
-from it.
+into one register of wide fan-out.
+
+``bz_cmul`` takes two complex operands ``{Im, Re}`` and returns the products
+``Re Re``, ``Im Im``, ``Re Im`` and ``Im Re`` of four ``bz_mul``, with the same
+two cycles of latency. The solver's front end, trailing updates and back
+substitution use it for every complex product, and each adds the four terms
+with the signs it needs, because the updates form ``a conj(b)`` as well as
+``a b`` on the same multiplier.
 
 Descriptor queue and cursors
 ----------------------------
@@ -109,8 +116,9 @@ Signal                        Width  Meaning
 ============================= ====== ==============================================
 mf_h_rd_en, mf_h_rd_plane     1, 1   H^H read of all eight banks
 mf_h_rd_addr                  11     word k*8+g
-chan_h_rd_data                1536   next cycle, bank u at [192u+191:192u],
-                                     antenna a at [24a+23:24a] as {Q12, I12}
+chan_h_rd_data                1536   three cycles after the read, bank u at
+                                     [192u+191:192u], antenna a at [24a+23:24a]
+                                     as {Q12, I12}
 mf_gexp_rd_en                 1      exponent read
 mf_gexp_rd_buf                2      exponent buffer
 mf_gexp_rd_addr               8      exponent address
@@ -123,6 +131,13 @@ chan_g_rd_data                1156   next cycle, straight into the solver
 seq_gbuf_release              1      pulse: last pass of a slot left the solver
 seq_gbuf_release_idx          2
 ============================= ====== ==============================================
+
+The H^H read is registered where it enters ``bz_chan`` and again where the
+words leave it, because the 80 bank macros span the whole unit and neither the
+request nor the plane select of the words fits in one cycle with the wire
+between the units. Each beat in ``bz_mf`` waits two cycles after its read, so
+it meets its words in the same stage as with a one-cycle read, and its
+exponent read leaves after that wait.
 
 The G word holds ``gd[u]`` at ``[18u+17:18u]``, off-diagonal ``o`` at
 ``144 + 36o + 35 .. 144 + 36o`` as ``{Im, Re}``, and ``s`` at the top four bits.
