@@ -110,6 +110,8 @@ smoke                one slot at N = 64, every user, L = 8, Q = 4, latency
                      and status targets
 sizes                one slot at each N back to back, the largest noise
                      window at N = 256
+zc_roots             roots 1, 3, 5 and 7 at N = 256 and 128, which between
+                     them read every entry of the Zadoff-Chu table
 fields               L, Q, T, mask and root changing on every back-to-back
                      slot, extremes of L and ``L + Q``
 threshold            threshold off, then high enough to zero noise-only and
@@ -133,6 +135,8 @@ pil_missing_tlast    TLAST missing at beat 8N, found later in the same or a
 pil_b_without_a      B without its A, then the late A and B, now behind
 pil_a_again          A sent twice before its B, also after a bad A
 pil_tag_ahead        skipped slot, lost B, skip onto a B, skip onto a short A
+pil_skip_bad_a       a tag ahead after a short A, which ends the erased slot
+                     and counts one error (ERR_PIL) for the skip
 pil_tag_behind       packets behind by 1, 8 and 15
 pil_block2           block indices 2 and 15, one with a later slot's tag
 status_full          status reader stopped until the FIFO is full and the
@@ -197,7 +201,37 @@ c_access_over_release    every run at the power-up release, and reset_mid with
                          a seed of 0 modulo 3 after the mid-traffic reset
 ======================== ======================================================
 
+``dv/checkers/bz_ce_cover_chk.sv``, also bound to ``bz_ce_top``, holds the
+cover points below. They are counted only in the coverage build, and ``make
+coverage-ce`` fails when one of them is never hit. The last column gives the
+runs of ``make test-ce-top`` that hit each point in the simulator.
+
+==================== ======================================= =====================
+Cover point          Event                                   Hit by
+==================== ======================================= =====================
+c_queue_full         QUEUE read with the full bit and level  desc_refused
+                     4
+c_status_full        valid STATUS read with level 4          status_full
+c_held_sink_pilot    pilot beat taken after the sink has     sink_hold
+                     held a channel beat for 1,024 cycles
+c_counter_max        counter read of 0xFFFF                  cnt_sat
+c_tag_wrap           packet with tag 0 after one with tag 15 tag_wrap, cnt_sat
+c_packet_n64         full packet at N = 64                   every case but
+                                                             zc_roots
+c_packet_n128        full packet at N = 128                  sizes, zc_roots,
+                                                             fields, delay_edge,
+                                                             desc_refused,
+                                                             est_sat, weak_user,
+                                                             random_2, random_3
+c_packet_n256        full packet at N = 256                  sizes, zc_roots
+c_push_len_min       accepted push with L = 1                desc_refused, fields
+c_push_len_max       accepted push with L = 3N/16            desc_refused, fields,
+                                                             delay_edge, threshold
+c_push_window_max    accepted push with L + 2^m = N/4        desc_refused, fields,
+                                                             sizes, delay_edge,
+                                                             threshold
+==================== ======================================= =====================
+
 Beyond these, the cases are written to reach every row of the pilot-stream
-table of the interface specification, a full descriptor queue, a full status
-FIFO with the IDFT waiting, a held sink with pilots still arriving, a counter
-at 0xFFFF, tags wrapping, every N, and L and ``L + Q`` at their limits.
+table of the interface specification and a full status FIFO with the IDFT
+waiting.

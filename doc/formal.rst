@@ -224,3 +224,191 @@ bz_comb           timer starts only when a unit shows the        quick wait boun
                   awaited frame itself                           step 7
 bz_comb           a payload gap is never late                    payload bound, step 7
 ================= ============================================== ==================
+
+Channel estimator
+-----------------
+
+The estimator's proofs cover its descriptor queue and status FIFO, the hand-off
+of its four RAMs between the units, the one-port RAM banks and the packet ends
+of the channel stream. Each proof runs one real unit of ``bz_ce_top`` inside a
+harness in ``dv/formal`` (``bz_ce_<unit>_fv.sv``) and checks immediate
+assertions, because Yosys takes no concurrent ones. ``make formal-ce`` runs the
+eight tasks below, and any result but PASS (240 s per task) fails the target.
+Each task writes ``build/formal-ce/<file>@<task>.log`` and its working folder
+beside it. The times below are wall-clock seconds from one ``make -j2
+formal-ce`` on the shared machine.
+
+==================== ============ =================================== ======= =============
+Task                 Module       Engine                              Kind    Result as run
+==================== ============ =================================== ======= =============
+bz_ce_ctrl@queue     bz_ce_ctrl   abc pdr                             full    proved, 43 s
+bz_ce_ctrl@status    bz_ce_ctrl   abc pdr                             full    proved, 19 s
+bz_ce_ctrl@range     bz_ce_ctrl   abc pdr                             full    proved, 10 s
+bz_ce_in@prove       bz_ce_in     smtbmc (Yices), k-induction 8       full    proved, 2 s
+bz_ce_idft@prove     bz_ce_idft   smtbmc (Yices), k-induction 4       full    proved, 3 s
+bz_ce_idft@status    bz_ce_idft,  smtbmc (Yices), k-induction 4       full    proved, 3 s
+                     bz_ce_noise
+bz_ce_dft@prove      bz_ce_dft    smtbmc (Yices), k-induction 4       full    proved, 2 s
+bz_ce_out@prove      bz_ce_out    abc pdr                             full    proved, 25 s
+==================== ============ =================================== ======= =============
+
+The control unit is proved with its APB port, counters and interrupt free.
+The queue task tracks one accepted record from push to pop, and the status
+task tracks one status entry the same way. The range task shows that every
+record at the queue head passed the field checks. The other four harnesses
+keep their own record of who holds each RAM, as the neighbours see it through
+the tokens and release pulses, and assert that the unit reads, writes and
+offers its token only while that record allows it.
+
+The RAMs, the pilot lanes and the sequence table are replaced by the empty
+modules of ``bz_ce_stubs.sv``, so their outputs are free and the proofs hold
+whatever the data. The stub of ``bz_ce_fft`` keeps the lane's framing (valid,
+first and output index) but takes 3 cycles instead of N + 31. No property
+proved here depends on that figure. The k-induction harnesses carry helper
+assertions that place every sample of a slot in the read, lane and write
+pipeline by a ghost count from the take. Helpers are proved like any other
+assertion and have no simulation copies.
+
+Estimator properties
+~~~~~~~~~~~~~~~~~~~~
+
+Names that start with ``a_q_``, ``a_s_``, ``a_n_``, ``a_i_``, ``a_d_``,
+``a_o_`` or ``a_x_`` are in ``dv/checkers/bz_ce_formal_props_chk.sv``, and the
+others are in the checker of the unit (``bz_ce_<unit>_chk.sv``).
+
+================================================ ==================== ==========================================
+Property                                         Task                 Simulation copy
+================================================ ==================== ==========================================
+Queue level at most 4, valid and full match      bz_ce_ctrl@queue     ``a_queue_level``, ``a_level_step``
+the level, level moves by push minus pop
+No push accepted when full, and the next tag     bz_ce_ctrl@queue     ``a_push_when_full``, ``a_push_tag``
+moves by one on an accepted push only
+A pushed record carries the next tag             bz_ce_ctrl@queue     ``a_q_push_tag``
+The head carries the next tag less the level,    bz_ce_ctrl@queue     ``a_queue_tags``, ``a_head_tag``
+and is never erased
+A record reaches the head at its place in line,  bz_ce_ctrl@queue     ``a_q_rec_order``, ``a_q_rec_count``
+whole and unchanged
+Every record at the queue head is within the     bz_ce_ctrl@range     ``a_q_head_range``
+field limits
+Status level at most 4, room matches the level,  bz_ce_ctrl@status    ``a_stat_room``, ``a_stat_level``,
+no pop of an empty FIFO, no push lost                                 ``a_stat_pop_empty``,
+                                                                      ``a_stat_no_overflow``
+STATUS reads 0 when the FIFO is empty            bz_ce_ctrl@status    ``a_status_empty``
+STATUS gives the head entry as pushed (noise     bz_ce_ctrl@status    ``a_s_read_fields``, ``a_s_read_prdata``
+variance, tag, erased) and the level, when the
+FIFO is not empty
+A status entry reaches the head at its place in  bz_ce_ctrl@status    ``a_stat_order``
+line, unchanged
+No pilot RAM write while the IDFT holds the      bz_ce_in@prove       ``a_no_write_owned``, ``a_one_access``
+RAMs, and no write in a cycle the IDFT reads
+A token that is not erased is offered only       bz_ce_in@prove       ``a_tok_after_writes``, ``a_owned_no_token``
+after the last write, and not while the IDFT
+holds the RAMs
+Every token is within the field limits           bz_ce_in@prove       ``a_n_tok_range``
+The offered token is held until taken            bz_ce_in@prove       ``a_tok_hold``
+A slot is taken only while the IDFT and the      bz_ce_idft@prove     ``a_tap_one_owner``, ``a_take_room``
+tap RAM are free and the status FIFO has room
+Taps are written, pilots read and released only  bz_ce_idft@prove     ``a_tap_write_in_phase``,
+by the owner                                                          ``a_pil_read_owned``, ``a_pil_release_count``
+The token is offered only while the tap RAM is   bz_ce_idft@prove     ``a_i_offer_owned``
+not held by the DFT phase
+No noise power or tap write once the token is    bz_ce_idft@prove     ``a_i_offer_quiet``,
+offered, and the offer is held                                        ``a_noise_before_offer``,
+                                                                      ``a_out_tok_hold``
+No status push finds the FIFO full               bz_ce_idft@status    ``a_stat_no_overflow``
+A slot is taken only while the tap RAM, the      bz_ce_dft@prove      ``a_take_free``
+slot and the output RAM are free
+Taps are read and released only by the owner,    bz_ce_dft@prove      ``a_tap_read_owned``,
+and never read in a cycle the IDFT writes                             ``a_tap_release_owned``, ``a_tap_one_access``
+The output RAM is written only by the owner      bz_ce_dft@prove      ``a_oram_write_owned``
+The token is offered only while the output RAM   bz_ce_dft@prove      ``a_d_offer_owned``, ``a_out_tok_stable``
+is not held by the output unit, and held until
+taken
+A token is taken only after the last release,    bz_ce_out@prove      ``a_take_released``, ``a_ram_read_owned``,
+the RAM is read only while owned and never in                         ``a_ram_one_access``, ``a_release_due``
+a cycle the DFT writes, one release per token
+No push into a full skid FIFO                    bz_ce_out@prove      ``a_skid_room``
+One packet end per token: tokens taken less      bz_ce_out@prove      ``a_o_packets``, ``a_o_owed_positive``,
+TLAST beats sent equals the packet ends the                           ``a_o_one_token``
+unit holds, and never goes below 0
+The channel stream is held while stalled         bz_ce_out@prove      ``a_chn_stable``
+Every lane of both phases frames its output at   bz_ce_idft@prove     ``a_x_lane_valid``, ``a_x_lane_first``,
+the fixed latency of its N                                            ``a_x_lane_index``
+================================================ ==================== ==========================================
+
+The field limits are: N code not 3, ``1 <= L <= 3N/16``, ``m <= 5``,
+``L + 2^m <= N/4``, and q odd and below 2N. The IDFT proof checks the framing of
+lane 0 only, as its helper ``h_lane``, on the stub's 3 cycles. The simulation
+copy checks every lane of both phases at the real latency (``CE_FFT_LAT_64``,
+``_128`` and ``_256``).
+
+Estimator neighbour rules
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ================================================================
+Harness              Assumption
+==================== ================================================================
+every harness        Reset is asserted in the first cycle.
+bz_ce_ctrl           The noise unit pushes a status entry only while the FIFO has room
+                     or is popped in the same cycle.
+bz_ce_ctrl (range)   An APB access phase follows the setup phase of the same transfer,
+                     with the same address, direction and data.
+bz_ce_in             The queue head is within the field limits, which the range task
+                     proves. The IDFT reads the pilot RAMs and releases them only while
+                     it holds them.
+bz_ce_idft           The ingress holds its offer, and its records are within the field
+                     limits. The DFT phase releases the tap RAM only while it holds it.
+                     In the status task the status FIFO level is kept beside the noise
+                     unit, and room is its level below 4.
+bz_ce_dft            The IDFT holds its offer, writes taps and offers a token only while
+                     the DFT phase does not hold the tap RAM, and its records are within
+                     the field limits. The output unit releases only what it holds.
+bz_ce_out            The DFT phase writes and offers only between two releases, and
+                     holds its offer.
+==================== ================================================================
+
+Each rule assumed of a neighbour is proved as an assertion in that
+neighbour's own task. For example, the DFT harness assumes that the IDFT offers
+only while the tap RAM is free, and the IDFT task proves it as
+``a_i_offer_owned``. Two rules are checked in simulation only: the APB
+protocol (``a_apb_setup``, ``a_apb_hold``) and the IDFT passing its record on
+unchanged (``a_rec_kept``), on which the DFT's field limits rest.
+
+The proofs leave out the datapath (samples, estimates, noise variance and
+saturation counts, which the model comparison checks), the real lane latency,
+the macro tiling inside ``bz_ram_sp`` and ``bz_ram_dp``, the sequence table
+contents, what the ingress does with pilot stream errors beyond RAM ownership,
+and the counters and interrupt of the control unit, which have simulation
+checks only.
+
+``dv/checkers/bz_ce_formal_props_chk.sv`` is bound to ``bz_ce_ctrl``,
+``bz_ce_in``, ``bz_ce_idft``, ``bz_ce_dft``, ``bz_ce_out`` and ``bz_ce_fft``
+(every lane of both phases). Its shadow copies of the queue and the status FIFO
+hold every record and entry, where a proof tracks one. With the file in both
+file lists, all 36 runs of ``make test-ce-top`` and the 3 runs of ``make
+test-ce-chain`` passed in the simulator. Every one of its
+assertions was shown to fire on a planted fault in a scratch copy of the RTL,
+with one case of ``make test-ce-top`` each:
+
+===================================================== =============== ====================
+Planted fault                                         Case            Failed assertion
+===================================================== =============== ====================
+record flipped on its way into a queue that is not    back_to_back    ``a_q_rec_order``
+empty
+record with tag 3 accepted but not queued             back_to_back    ``a_q_rec_count``
+pushed record given the next tag plus one             smoke           ``a_q_push_tag``
+STATUS noise variance read from the next entry        status_full     ``a_s_read_fields``,
+                                                                      ``a_s_read_prdata``
+q odd check left out of the push rules                desc_refused    ``a_q_head_range``
+token record given m + 4                              smoke           ``a_n_tok_range``
+IDFT takes a slot while the DFT holds the tap RAM     back_to_back    ``a_i_offer_owned``
+IDFT offers its token while it still writes taps      smoke           ``a_i_offer_quiet``
+DFT frees the output RAM at the hand-over, not the    back_to_back    ``a_d_offer_owned``
+release
+erased packet sent without TLAST                      pil_skip_bad_a  ``a_o_packets``
+TLAST on every beat                                   smoke           ``a_o_owed_positive``
+every token also marked erased in the output unit     pil_skip_bad_a  ``a_o_one_token``
+IDFT lane 5 drops one output beat                     back_to_back    ``a_x_lane_valid``
+IDFT lane 5 marks a first beat mid-frame              back_to_back    ``a_x_lane_first``
+IDFT lane 5 gives a wrong index at position 17        back_to_back    ``a_x_lane_index``
+===================================================== =============== ====================

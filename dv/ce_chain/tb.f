@@ -15,11 +15,13 @@ dv/checkers/bz_formal_props_chk.sv
 dv/checkers/bz_cover_chk.sv
 dv/checkers/bz_ce_top_chk.sv
 dv/checkers/bz_ce_ctrl_chk.sv
+dv/checkers/bz_ce_in_chk.sv
 dv/checkers/bz_ce_idft_chk.sv
 dv/checkers/bz_ce_noise_chk.sv
 dv/checkers/bz_ce_dft_chk.sv
 dv/checkers/bz_ce_fft_chk.sv
 dv/checkers/bz_ce_out_chk.sv
+dv/checkers/bz_ce_formal_props_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_axis_src.sv
 dv/tb/bz_tb_llr_sink.sv
