@@ -34,10 +34,8 @@ module bz_ce_fft (
   output reg [CE_XF_CPLX_W-1:0] fft_out_data;
   output reg [CE_IDX_W-1:0] fft_out_index;
 
-  // Input registers. The N code is kept per lane, because synthesis would
-  // otherwise share one register among all lanes and its fan-out to every
-  // stage of eight lanes misses the clock.
-  (* keep *) reg [1:0] fft_ncode_q;
+  // Input registers
+  reg [1:0] fft_ncode_q;
   reg fft_first_q;
   reg [CE_XF_CPLX_W-1:0] fft_data_q;
 
