@@ -169,7 +169,7 @@ the scalars of the next pass, against a budget of 10.
 
 | Target | Result |
 |---|---|
-| `make coverage` | Verilator line points 649 of 650 (99.8 %) and branch points 1,042 of 1,046 (99.6 %) over both builds' 54 runs, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
+| `make coverage` | Verilator line points 656 of 657 (99.8 %) and branch points 1,050 of 1,054 (99.6 %) over both builds' 54 runs, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
 | `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
 | `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
@@ -334,6 +334,33 @@ queue, a full status FIFO and reset in mid-slot. Every channel beat, status
 entry and counter matched. `make test-ce-chain` runs three chained cases
 (slots changing N and modulations, a short A and a B without its A), and every
 LLR matched the two models chained.
+
+Closure (RTL):
+
+| Target | Result |
+|---|---|
+| `make coverage-ce` | Verilator line points 728 of 728 and branch points 330 of 330 over the 36 runs of `make test-ce-top`, three exclusions with reasons in dv/cov/ce_exclusions.txt, all 17 cover points hit |
+| `make formal-ce` | eight SymbiYosys tasks, all full proofs, unit by unit with the neighbours as constrained free inputs: the descriptor queue and the status FIFO lose, duplicate and reorder nothing, queued descriptors stay within their field limits, no memory has two owner slots, and no one-port bank sees a read and a write in one cycle. Every property also runs as concurrent SVA in the simulator (doc/formal.rst) |
+| `make mutants-estimator` | 30 deliberate test bugs of dv/mutants/ce_mutants.tsv (15 in control logic): 28 killed by their tests, 2 waived with reasons (dv/mutants/ce_waivers.txt) |
+
+Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
+detector's libraries, macros and constraints): the whole estimator has
+510,440 cells, 118,588 registers and 406,806 um2 with 96 fakeram7_2048x39 and
+32 register-file macros (5.2 Mbit of SRAM), and a worst data-pin setup slack
+of +100.9 ps with no failing endpoint. Its units, each on its own:
+
+| Unit | Cells | Registers | Worst setup slack (ps) |
+|---|---|---|---|
+| bz_ce_ctrl | 2,661 | 531 | +261.7 |
+| bz_ce_in | 32,438 | 4,943 | +126.3 |
+| bz_ce_idft | 227,735 | 55,069 | +70.7 |
+| bz_ce_noise | 3,591 | 720 | +146.8 |
+| bz_ce_dft | 232,557 | 55,251 | +68.5 |
+| bz_ce_out | 5,911 | 1,566 | +649.7 |
+| bz_ce_fft (one forward lane) | 26,614 | 6,544 | +136.6 |
+
+The estimator has not been laid out, so it has no layout, equivalence or
+gate-level figures (see the known issues).
 
 ## Known issues
 
