@@ -5,6 +5,10 @@ PNR_EXE ?= $(shell command -v $(PNR))
 PNR_CORES ?= 4
 PNR_SYN_THREADS ?= 4
 PNR_TIME ?= /usr/bin/time -v
+# laypnr's macro placer narrows a halo where it finds no room, unless told to
+# keep it. syn/pnr/config.mk adds these to the placement of the units whose
+# macros need their whole halo.
+PNR_MACRO_PLACE_OPTS ?= -use_full_halo -keep_gaps
 
 pnr_unit_dir = $(PNR_DIR)/$(1)
 pnr_flow_dir = $(PNR_DIR)/$(1)/flow
@@ -48,6 +52,7 @@ $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(SYN_SDC)
 	  BZ_NETLIST=$(abspath $<) \
 	  WORK_HOME=$(abspath $(call pnr_flow_dir,$*)) \
 	  OPENROAD_EXE=$(PNR_EXE) \
+	  BZ_MACRO_PLACE_OPTS="$(PNR_MACRO_PLACE_OPTS)" \
 	  NUM_CORES=$(PNR_CORES) \
 	  finish > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
 	git log -1 --format=%H -- rtl > $(call pnr_flow_dir,$*)/rtl_commit
