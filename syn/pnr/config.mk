@@ -22,25 +22,29 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 # The solver parts pass wide buses through their ports (21,000 pins on a
 # column), so their dies are sized by the pin count, about ten pins a micron
-# of edge. The sequencer is mostly register files, whose pins line one edge.
-# At 45 % the placer packed them two microns apart and the router left 1,918
-# violations at those edges, so its die is drawn larger. The transforms left
-# 4,382 violations from congestion on M4 at 45 %.
+# of edge.
 ifeq ($(BZ_UNIT),bz_sol_col)
 export DIE_AREA = 0 0 560 560
 export CORE_AREA = 5 5 555 555
 else ifeq ($(BZ_UNIT),bz_sol_front)
 export DIE_AREA = 0 0 300 300
 export CORE_AREA = 5 5 295 295
-else ifeq ($(BZ_UNIT),bz_seq)
-export CORE_UTILIZATION = 25
-else ifeq ($(BZ_UNIT),bz_xform)
+else ifneq ($(filter bz_seq bz_xform bz_xf_idft bz_xf_dft,$(BZ_UNIT)),)
+# The register files have their 210 pins on one edge, on M4 at three tracks'
+# pitch. With a 2 um halo the placer packed them two microns apart and the
+# router left 1,434 to 1,918 spacing violations on M4 at those edges. A 10 um
+# halo alone was narrowed again during macro placement (gaps of 0.3 um, 1,900
+# violations), so these units take the halo in full on every side. The make
+# rule adds the router's own options for that (BZ_MACRO_PLACE_OPTS).
 export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 4
+export RTLMP_ARGS = -halo_width 10 -halo_height 10 -target_util $(PLACE_DENSITY) $(BZ_MACRO_PLACE_OPTS)
 else
 export CORE_UTILIZATION = 45
 endif
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Repair at both corners. The hold margin covers the step from estimated to
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
