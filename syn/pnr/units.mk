@@ -2,15 +2,25 @@
 # its top module without the bz_ prefix. The solver (about 720,000 cells) is
 # laid out by its parts, the front end, one LDL column (the first, COL = 0)
 # and the back end, because the flow does not finish it whole on this machine.
+# The transform is laid out by its IDFT and DFT pipelines, each in a wrapper
+# (syn/pnr/parts) that ties the ports as bz_xform does. The distributed build
+# instantiates the normalize path on its own, with one more accumulator bit
+# (chan_dnorm).
 
-PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb
-PNR_PARTS := solver
+PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xf_idft xf_dft demap comb chan_dnorm
+PNR_PARTS := solver xform
 
 # Folder of each unit's sources, where it differs from the name
 pnr_dir_sol_col := solver
 pnr_dir_sol_front := solver
 pnr_dir_sol_back := solver
+pnr_dir_xf_idft := xform
+pnr_dir_xf_dft := xform
+pnr_dir_chan_dnorm := chan
 pnr_dir = $(or $(pnr_dir_$(1)),$(1))
+
+# Wrapper of a part, where the part is not a module of the RTL
+pnr_wrapper = $(wildcard syn/pnr/parts/bz_$(1).v)
 
 # Source list of a unit: shared blocks, then the unit's own files
 define pnr_sources
@@ -24,6 +34,7 @@ rtl/common/bz_recip_table.v
 rtl/common/bz_recip.v
 rtl/common/bz_mul.v
 -f rtl/$(call pnr_dir,$(1))/files.f
+$(call pnr_wrapper,$(1))
 endef
 
 PNR_DIR = $(BUILD)/pnr
@@ -33,3 +44,4 @@ PNR_CHECK := scripts/pnr_check.py
 # Corner libraries of the sign-off report, as the flow reads them
 PNR_WC_LIBS = $(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_SS_LIBS)) $(BZ_MACRO_LIBS)
+
