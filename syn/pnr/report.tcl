@@ -72,3 +72,24 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -group_path_count 5 \
     > $::env(REPORTS_DIR)/bz_hold_$corner.rpt
 }
+
+# Worst setup slack of every port at WC, for the budget check between units.
+# A port with no timed path (a constant output, an unused input) reads none.
+set out [open $::env(REPORTS_DIR)/bz_ports.rpt w]
+puts $out "design [$block getName]"
+puts $out "period_ps [format %.1f [get_property [get_clocks clk] period]]"
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name eq "clk"} {
+    continue
+  }
+  set slack [get_property $port slack_max]
+  if {$slack eq "INF" || $slack eq "-INF" || abs($slack) > 1e6} {
+    set slack none
+  } else {
+    set slack [format %.1f $slack]
+  }
+  puts $out "port $name [get_property $port direction] $slack"
+}
+puts $out "end"
+close $out

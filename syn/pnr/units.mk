@@ -45,3 +45,13 @@ PNR_CHECK := scripts/pnr_check.py
 PNR_WC_LIBS = $(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_SS_LIBS)) $(BZ_MACRO_LIBS)
 
+# Time left for the wire of every connection between two laid-out units, from
+# their port slacks. A missing report or port, or a connection touching logic
+# without a layout, fails the check.
+BUDGET_WIRE_PS ?= 150
+BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v
+
+.PHONY: budget-check
+budget-check:
+	$(PYTHON) scripts/budget_check.py --tops $(BUDGET_TOPS) --reports $(PNR_DIR) \
+	  --sdc syn/bz.sdc --wire-ps $(BUDGET_WIRE_PS) --out $(PNR_DIR)/budget.txt

@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+"""Check that every connection between laid-out units leaves time for its wire."""
+
+import argparse
+import collections
+import glob
+import os
+import re
+import sys
+
+# Modules laid out whole, by unit name. Only the distributed top instantiates
+# the normalize path directly, with the parameter of its wrapper.
+UNITS = {
+    "bz_ctrl": "ctrl",
+    "bz_chan": "chan",
+    "bz_mf": "mf",
+    "bz_seq": "seq",
+    "bz_demap": "demap",
+    "bz_comb": "comb",
+    "bz_chan_norm": "chan_dnorm",
+}
+
+# Modules laid out by their parts, keyed by module or instance name. The rest
+# of such a module (its own registers and small instances) has no layout.
+SPLIT = {
+    "bz_solver": {"bz_sol_front": "sol_front", "bz_sol_col": "sol_col", "bz_sol_back": "sol_back"},
+    "bz_xform": {"u_idft": "xf_idft", "u_dft": "xf_dft"},
+}
+
+# Instances that carry no data between units
+IGNORED = {"bz_rst_sync"}
+IGNORED_PORTS = {"clk", "rst_n"}
+
+
+class CheckError(Exception):
+    pass
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def find_modules(roots):
+    modules = {}
+    for root in roots:
+        for path in glob.glob(os.path.join(root, "**", "*.v"), recursive=True):
+            with open(path) as handle:
+                text = strip_comments(handle.read())
+            for match in re.finditer(r"\bmodule\s+(\w+)", text):
+                modules[match.group(1)] = text
+    return modules
+
+
+def directions(text):
+    ports = {}
+    for match in re.finditer(r"\b(input|output)\s+(?:wire|reg)?\s*(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)", text):
+        ports[match.group(2)] = match.group(1)
+    return ports
+
+
+def localparams(text, known):
+    values = dict(known)
+    for match in re.finditer(r"\b(?:localparam|parameter)\s+(?:integer\s+)?(\w+)\s*=\s*([^;,]+)", text):
+        try:
+            values[match.group(1)] = int(eval_index(match.group(2), values))
+        except CheckError:
+            pass
+    return values
+
+
+def eval_index(expr, values):
+    names = re.findall(r"[A-Za-z_]\w*", expr)
+    if any(name not in values for name in names):
+        raise CheckError(f"cannot evaluate {expr!r}")
+    if not re.fullmatch(r"[\w\s+\-*/()]+", expr):
+        raise CheckError(f"cannot evaluate {expr!r}")
+    return eval(expr, {"__builtins__": {}}, values)
+
+
+def unroll(text, values):
+    """Instances of a module body, with generate loops unrolled."""
+    loop = re.compile(r"for\s*\(\s*(\w+)\s*=\s*([^;]+);\s*\1\s*<\s*([^;]+);[^)]*\)\s*begin\s*(?::\s*\w+)?")
+    instances = []
+    position = 0
+    while True:
+        match = loop.search(text, position)
+        chunk = text[position:match.start()] if match else text[position:]
+        instances += parse_instances(chunk, values)
+        if not match:
+            return instances
+        depth = 1
+        index = match.end()
+        for token in re.finditer(r"\b(begin|end)\b", text[match.end():]):
+            depth += 1 if token.group(1) == "begin" else -1
+            if depth == 0:
+                index = match.end() + token.start()
+                break
+        body = text[match.end():index]
+        start = int(eval_index(match.group(2), values))
+        stop = int(eval_index(match.group(3), values))
+        for value in range(start, stop):
+            inner = dict(values)
+            inner[match.group(1)] = value
+            for instance in unroll(body, inner):
+                instance["name"] = f"{instance['name']}[{value}]"
+                instances.append(instance)
+        position = index + 3
+
+
+def parse_instances(text, values):
+    found = []
+    pattern = re.compile(r"\b(bz_\w+)\b\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?(\w+)\s*\(((?:[^()]|\((?:[^()]|\([^()]*\))*\))*)\)\s*;")
+    for match in pattern.finditer(text):
+        module, name, body = match.groups()
+        if name in ("module",):
+            continue
+        pins = {}
+        for pin in re.finditer(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)", body):
+            pins[pin.group(1)] = nets_of(pin.group(2), values)
+        found.append({"module": module, "name": name, "pins": pins})
+    return found
+
+
+def nets_of(expr, values):
+    """Names of the signals an expression connects, with constant indexes kept."""
+    nets = []
+    expr = re.sub(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+", " ", expr)
+    for match in re.finditer(r"(?<![\w$`])([A-Za-z_]\w*)\s*(\[[^\]]*\])?", expr):
+        name, index = match.groups()
+        if name in values:
+            continue
+        if index and ":" not in index:
+            try:
+                name = f"{name}[{int(eval_index(index[1:-1], values))}]"
+            except CheckError:
+                pass
+        nets.append(name)
+    return nets
+
+
+def includes(text, modules_text, roots):
+    values = {}
+    for name in re.findall(r'`include\s+"([^"]+)"', text):
+        for root in roots:
+            found = glob.glob(os.path.join(root, "**", name), recursive=True)
+            if found:
+                with open(found[0]) as handle:
+                    values = localparams(strip_comments(handle.read()), values)
+                break
+    return values
+
+
+def glue_text(text):
+    """A module body without its instances and declarations."""
+    text = re.sub(r"\bbz_\w+\s*(?:#\s*\((?:[^()]|\([^()]*\))*\)\s*)?\w+\s*\("
+                  r"(?:[^()]|\((?:[^()]|\([^()]*\))*\))*\)\s*;", "", text)
+    text = re.sub(r"\b(?:wire|reg)\b[^;=]*(=[^;]*)?;", lambda match: match.group(1) or "", text)
+    text = re.sub(r"\b(input|output|localparam|parameter|integer|genvar)\b[^;]*;", "", text)
+    return re.sub(r"\bmodule\b[^;]*;", "", text)
+
+
+def constant_nets(text, values):
+    nets = set()
+    for match in re.finditer(r"\bassign\s+([^=;]+?)\s*=\s*([^;]+);", text):
+        if not nets_of(match.group(2), values):
+            nets.update(nets_of(match.group(1), values))
+    return nets
+
+
+def flatten(module, modules, roots, prefix, outer):
+    """Endpoints of a module, (unit, instance, port, direction) per net.
+
+    outer maps the module's own port names to the nets of the parent. Logic of
+    a split module outside its parts is a glue endpoint, which has no layout."""
+    text = modules[module]
+    values = localparams(text, includes(text, modules, roots))
+    ports = directions(text)
+    endpoints = collections.defaultdict(list)
+
+    def resolve(net):
+        base = net.split("[")[0]
+        if outer is None:
+            return base
+        if base in outer:
+            return outer[base][0] if outer[base] else None
+        return f"{prefix}:{net}"
+
+    for instance in unroll(text, values):
+        child = instance["module"]
+        path = f"{prefix}.{instance['name']}" if prefix else instance["name"]
+        unit = UNITS.get(child)
+        if module in SPLIT:
+            unit = SPLIT[module].get(child) or SPLIT[module].get(instance["name"])
+        if child in IGNORED:
+            continue
+        if unit is None and child in SPLIT:
+            inner = {pin: [resolve(net) for net in nets] for pin, nets in instance["pins"].items()}
+            for net, ends in flatten(child, modules, roots, path, inner).items():
+                endpoints[net] += ends
+            continue
+        if child not in modules:
+            raise CheckError(f"{path}: module {child} not found")
+        child_ports = directions(modules[child])
+        for pin, nets in instance["pins"].items():
+            if pin in IGNORED_PORTS:
+                continue
+            for net in nets:
+                where = unit if unit else f"no layout ({child} {path})"
+                key = resolve(net)
+                if key is not None:
+                    endpoints[key].append((where, path, pin, child_ports.get(pin, "unknown"), net))
+
+    # Glue of a split module: nets its own logic reads or drives
+    if module in SPLIT:
+        glue = glue_text(text)
+        mentioned = set(nets_of(glue, values))
+        constants = constant_nets(glue, values)
+        local = collections.defaultdict(list)
+        for key, ends in endpoints.items():
+            for end in ends:
+                local[end[4]].append(end)
+        for port, direction in ports.items():
+            if port not in IGNORED_PORTS and port not in local:
+                local[port] = []
+        where = f"no layout ({module} glue)"
+        for net, ends in local.items():
+            base = net.split("[")[0]
+            if net in constants or base in constants:
+                continue
+            touched = net in mentioned or base in mentioned
+            driven = any(end[3] == "output" for end in ends)
+            if base in ports:
+                driven = driven or ports[base] == "input"
+            if touched and driven:
+                endpoints[resolve(net)].append((where, prefix, net, "input", net))
+            elif touched and not driven:
+                endpoints[resolve(net)].append((where, prefix, net, "output", net))
+    return endpoints
+
+
+def read_ports(path):
+    if not os.path.isfile(path):
+        raise CheckError(f"{path}: missing")
+    ports = {}
+    period = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words or words[0] in ("design", "end"):
+                continue
+            if words[0] == "period_ps":
+                period = float(words[1])
+            elif words[0] == "port" and len(words) == 4:
+                base = words[1].split("[")[0]
+                slack = None if words[3] == "none" else float(words[3])
+                entry = ports.setdefault(base, {"direction": words[2], "slack": None, "bits": 0})
+                entry["bits"] += 1
+                if slack is not None and (entry["slack"] is None or slack < entry["slack"]):
+                    entry["slack"] = slack
+            else:
+                raise CheckError(f"{path}:{number}: unparsed line: {line.strip()!r}")
+    if period is None:
+        raise CheckError(f"{path}: no period")
+    return period, ports
+
+
+def read_sdc(path):
+    with open(path) as handle:
+        text = handle.read()
+    figures = {}
+    for key, pattern in (("uncertainty", r"set_clock_uncertainty\s+([\d.]+)"),
+                         ("input", r"set_input_delay\s+-max\s+([\d.]+)"),
+                         ("output", r"set_output_delay\s+-max\s+([\d.]+)")):
+        match = re.search(pattern, text)
+        if not match:
+            raise CheckError(f"{path}: no {key} figure")
+        figures[key] = float(match.group(1))
+    return figures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tops", nargs="+", required=True)
+    parser.add_argument("--sources", nargs="+", default=["rtl", "syn/pnr/parts"])
+    parser.add_argument("--reports", required=True, help="folder of the layouts, one subfolder a unit")
+    parser.add_argument("--report-path", default="{unit}/flow/reports/asap7/bz_{unit}/base/bz_ports.rpt")
+    parser.add_argument("--sdc", required=True)
+    parser.add_argument("--wire-ps", type=float, default=150.0)
+    parser.add_argument("--out")
+    args = parser.parse_args()
+
+    failures = []
+    rows = {}
+    unchecked = {}
+    modules = find_modules(args.sources)
+    sdc = read_sdc(args.sdc)
+    reports = {}
+
+    def report(unit):
+        if unit not in reports:
+            try:
+                reports[unit] = read_ports(os.path.join(args.reports, args.report_path.format(unit=unit)))
+            except CheckError as error:
+                reports[unit] = error
+        return reports[unit]
+
+    for top in args.tops:
+        with open(top) as handle:
+            match = re.search(r"\bmodule\s+(\w+)", strip_comments(handle.read()))
+        name = match.group(1)
+        for net, ends in flatten(name, modules, args.sources, "", None).items():
+            drivers = [end for end in ends if end[3] == "output"]
+            receivers = [end for end in ends if end[3] == "input"]
+            for driver in drivers:
+                for receiver in receivers:
+                    key = (driver[0], driver[2], receiver[0], receiver[2])
+                    if driver[0].startswith("no layout") or receiver[0].startswith("no layout"):
+                        unchecked.setdefault(key, set()).add(name)
+                        continue
+                    if key in rows:
+                        rows[key]["tops"].add(name)
+                        continue
+                    row = {"tops": {name}}
+                    for side, (unit, _, port, _, _) in (("driver", driver), ("receiver", receiver)):
+                        figures = report(unit)
+                        if isinstance(figures, CheckError):
+                            row["error"] = str(figures)
+                            break
+                        period, ports = figures
+                        row["period"] = period
+                        if port not in ports:
+                            row["error"] = f"{unit}: port {port} not in its report"
+                            break
+                        row[side] = ports[port]["slack"]
+                    rows[key] = row
+
+    lines = []
+    worst = None
+    checked = 0
+    for key, row in sorted(rows.items()):
+        driver_unit, driver_port, receiver_unit, receiver_port = key
+        name = f"{driver_unit}.{driver_port} -> {receiver_unit}.{receiver_port}"
+        if "error" in row:
+            failures.append(f"{name}: {row['error']}")
+            continue
+        checked += 1
+        if row["driver"] is None or row["receiver"] is None:
+            lines.append(f"{name}: no timed path on one side")
+            continue
+        usable = row["period"] - sdc["uncertainty"]
+        out_delay = usable - sdc["output"] - row["driver"]
+        in_delay = usable - sdc["input"] - row["receiver"]
+        wire = usable - out_delay - in_delay
+        worst = wire if worst is None else min(worst, wire)
+        verdict = "ok" if wire >= args.wire_ps else "SHORT"
+        lines.append(f"{name}: clock to port {out_delay:.1f} ps, port to register {in_delay:.1f} ps, "
+                     f"wire {wire:.1f} ps {verdict}")
+        if wire < args.wire_ps:
+            failures.append(f"{name}: {out_delay:.1f} + {in_delay:.1f} ps leaves {wire:.1f} ps for the wire")
+    for key in sorted(unchecked):
+        driver_unit, driver_port, receiver_unit, receiver_port = key
+        failures.append(f"{driver_unit}.{driver_port} -> {receiver_unit}.{receiver_port}: not timed, no layout")
+
+    summary = [f"connections timed {checked}, worst wire margin "
+               f"{'none' if worst is None else f'{worst:.1f} ps'}, required {args.wire_ps:.0f} ps, "
+               f"not timed {len(unchecked)}, failures {len(failures)}"]
+    text = "\n".join(lines + [""] + [f"FAIL {failure}" for failure in failures] + [""] + summary) + "\n"
+    if args.out:
+        with open(args.out, "w") as handle:
+            handle.write(text)
+    print(text, end="")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (CheckError, OSError) as error:
+        print(f"FAIL {error}")
+        sys.exit(1)
