@@ -34,3 +34,13 @@ BZ_MACROS := \
 	fakeregfile_64x64
 BZ_MACRO_LEFS := $(addprefix $(ASAP7_LEF_DIR)/,$(addsuffix .lef,$(BZ_MACROS)))
 BZ_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(BZ_MACROS)))
+
+# The register files' M4 obstruction stops 0.1 um short of the pin edge, where
+# the macros' M4 supply rails start 0.024 um from the pins. The router placed
+# pin vias in that gap and left about a hundred spacing violations at every
+# register file, so the layout reads copies whose M4 obstruction covers the
+# whole macro, as the other macros' do. The copies are written outside the
+# repository by scripts/macro_lef.py.
+BZ_PNR_LEF_DIR ?= /tmp/bronzite-pnr-lef
+BZ_PNR_LEF_FIXES := fakeregfile_128x64 fakeregfile_64x64
+BZ_PNR_MACRO_LEFS := $(foreach macro,$(BZ_MACROS),$(if $(filter $(macro),$(BZ_PNR_LEF_FIXES)),$(BZ_PNR_LEF_DIR)/$(macro).lef,$(ASAP7_LEF_DIR)/$(macro).lef))

@@ -13,7 +13,7 @@ export SDC_FILE = $(BZ_ROOT)/syn/bz.sdc
 # Corners: slow for setup, fast for hold
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LEFS = $(BZ_MACRO_LEFS)
+export ADDITIONAL_LEFS = $(BZ_PNR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(BZ_MACRO_LIBS)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -56,3 +56,11 @@ BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v
 budget-check:
 	$(PYTHON) scripts/budget_check.py --tops $(BUDGET_TOPS) --reports $(PNR_DIR) \
 	  --sdc syn/bz.sdc --wire-ps $(BUDGET_WIRE_PS) --out $(PNR_DIR)/budget.txt
+
+# Macro views of the layout with a corrected obstruction (syn/macros.mk)
+$(BZ_PNR_LEF_DIR)/%.lef: $(ASAP7_LEF_DIR)/%.lef scripts/macro_lef.py
+	@mkdir -p $(@D)
+	$(PYTHON) scripts/macro_lef.py $< $@
+
+$(foreach unit,$(PNR_UNITS) $(PNR_PARTS),$(PNR_DIR)/$(unit)/flow/done): \
+  $(addprefix $(BZ_PNR_LEF_DIR)/,$(addsuffix .lef,$(BZ_PNR_LEF_FIXES)))
