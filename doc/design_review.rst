@@ -264,6 +264,21 @@ that the work on them turned up.
      - The lone-unit start is held during a discard in the same way.
      - Distributed cases ``dist_three_absent_hold`` and
        ``dist_three_absent_flush``.
+   * - 8
+     - The shared constraints give every unit port 700 ps outside the unit, in
+       and out. A path between two units with logic on both sides can then
+       take up to twice 1,333 ps of the 2,083 ps period, and no unit layout
+       times it. The H^H read between the matched filter and the channel
+       unit crossed an 860 um die with a 1,536-bit plane multiplexer behind
+       an unregistered port and left thousands of picoseconds short.
+     - serious
+     - The H^H read is registered at both ports of the channel unit, and the
+       matched filter waits two more cycles per beat. A check script reads
+       the routed units' port reports and lists every connection that leaves
+       less than 150 ps for the wire. The connections it still lists are in
+       the README's known issues.
+     - ``make budget-check`` on the routed units, and ``make test-top``,
+       ``make measure-perf`` with the longer H^H read.
 
 Channel estimator
 -----------------

@@ -81,6 +81,7 @@ make synth-unit SYN_UNIT=bz_solver            # one unit with the same libraries
 make sdc-check                                # the constraints read by OpenSTA on the netlist
 make pnr-ctrl                                 # layout of one unit, checked from its reports (make pnr: every unit)
 make pnr-table                                # table of the finished layouts
+make budget-check                             # time left for the wires between routed units
 make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
 make gl                                       # synthesized central netlist: smoke case and reset from X
 ```
@@ -184,55 +185,77 @@ unplaced report does not. The report times the constraints as written.
 
 | Figure | Result |
 |---|---|
-| Worst setup slack at data pins, unplaced netlist | +94.7 ps, 0 failing of 283,406 endpoints |
-| Cells, registers | 1,391,750, 261,923 |
-| Area | 553,770 um2, of which about 350,000 um2 in macros |
+| Worst setup slack at data pins, unplaced netlist | +36.9 ps, 0 failing of 283,507 endpoints |
+| Cells, registers | 1,399,275, 262,040 |
+| Area | 554,548 um2, of which about 350,000 um2 in macros |
 | Memory macros | 180 |
 
-`make synth-unit` gives every unit a positive data-pin setup slack (ctrl
-+185.7 ps, chan +82.3, mf +65.2, seq +36.1, solver +27.9, xform +178.9,
-demap +92.0, comb +143.3).
+These figures are of the RTL at commit e3edafb, before the H^H read was
+registered at the channel unit's ports. `make synth-unit` gave every unit a
+positive data-pin setup slack on the release RTL (ctrl +185.7 ps, chan +82.3,
+mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
 
 ### Layout, equivalence and gate level (RTL, outside CI)
 
 `make pnr-UNIT` synthesizes one unit and lays it out under the OpenROAD flow
 from one config (`syn/pnr/config.mk`) and the shared constraints, at the WC
 and BC corners at 480 MHz, and `scripts/pnr_check.py` fails the target on any
-miss or on a report section it cannot read. The central build is about 1.3
-million cells, so it is laid out unit by unit, and the solver (about 720,000
-cells) by its front end, one LDL column (column 0) and its back end. DRC is the
-router's own check, and no KLayout DRC or LVS was run. `make equiv-UNIT`
-proves the routed netlist equal to the unit's RTL from reset, with registers
-matched freely and the RAM macros compared at their pins.
+miss or on a report section it cannot read. The central build is about 1.4
+million cells, so it is laid out unit by unit. The solver (about 720,000
+cells) is laid out by its front end, one LDL column (column 0) and its back
+end, the transform engine by its IDFT and DFT pipelines (wrappers in
+`syn/pnr/parts`, the input buffer and output registers around them have no
+layout of their own), and the distributed build's normalize path as a part of
+the channel unit. DRC is the router's own check, and no KLayout DRC or LVS
+was run. `make equiv-UNIT` proves the routed netlist equal to the unit's RTL
+from reset, with registers matched freely and the RAM macros compared at
+their pins.
 
-| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Layout | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|
-| ctrl | 9,397 | 1,161 | +280.6 | +54.9 | +495.4 | +8.1 | 0 | pass | equivalent |
-| mf | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | pass | equivalent |
-| solver front end | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | pass | equivalent |
-| solver column 0 | 251,040 | 29,014 | -96.2 | +72.4 | +738.0 | +14.3 | 0 | fails setup on port paths | equivalent |
-| solver back end | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | pass | equivalent |
-| xform | no layout | | | | | | | router did not finish | not run |
-| demap | 81,289 | 15,353 | +125.6 | +62.4 | +402.9 | +5.5 | 0 | pass | equivalent |
-| comb | 91,647 | 11,228 | +227.9 | +96.1 | +447.7 | +20.5 | 0 | pass | equivalent |
-| seq | no layout | | | | | | | router did not finish | not run |
-| chan | not run | | | | | | | | |
+Every layout below was made from one commit, e3edafb (the solver clean-up
+and the column's registered port events), with the layout settings of
+c1e6493. The H^H read was registered at both ports of the channel unit
+after these layouts, which changed the channel unit and the matched filter,
+and neither was laid out again.
 
-Slacks are in ps and every listed layout has every net routed. Area includes
-the macros. The ctrl and demap layouts were made from earlier commits whose
-ctrl and demap RTL is the same as released, the demap one with the earlier
-constraints, which also put an input delay on the clock port. Every other
-layout is of the released RTL. The hold repair after the clock tree is run
-without the flow's buffer cap (`syn/pnr/hold.tcl`), because the 50 ps minimum
-input delay on unit ports that feed a register directly gives thousands of
-port-path hold repairs.
+| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| ctrl | `make pnr-ctrl` | 10,028 | 1,227 | +239.2 | +88.0 | +516.3 | +23.5 | 0 | proved | pass |
+| mf | `make pnr-mf` | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | proved | pass |
+| seq | `make pnr-seq` | 141,880 | 45,630 | -59.3 | +15.3 | +701.8 | +2.2 | 0 | proved | misses setup on one input port path |
+| solver front end | `make pnr-sol_front` | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | proved | pass |
+| solver column 0 | `make pnr-sol_col` | 271,936 | 30,716 | -49.2 | +93.3 | +760.6 | +17.1 | 0 | proved | misses setup on input port paths |
+| solver back end | `make pnr-sol_back` | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | proved | pass |
+| xform IDFT pipeline | `make pnr-xf_idft` | 110,963 | 17,589 | +131.2 | +53.4 | +792.5 | +14.4 | 0 | proved | pass |
+| xform DFT pipeline | `make pnr-xf_dft` | 95,412 | 16,314 | +187.5 | +46.1 | +791.4 | +11.6 | 0 | proved | pass |
+| demap | `make pnr-demap` | 90,304 | 16,240 | +98.5 | +87.8 | +401.6 | +17.0 | 0 | proved | pass |
+| comb | `make pnr-comb` | 91,647 | 11,228 | +227.9 | +96.1 | +447.7 | +20.5 | 0 | proved | pass |
+| chan normalize path | `make pnr-chan_dnorm` | 155,799 | 56,832 | -98.9 | +41.7 | +713.5 | +19.7 | 0 | proved | misses setup between registers |
+| chan | `make pnr-chan` | | | | | | | | | no routed layout |
+
+Slacks are in ps, and every listed layout has every net routed. Area
+includes the macros. The sequencer and the transform engine route because
+the layout reads copies of the two register-file macro views with their M4
+blockage over the whole macro (`scripts/macro_lef.py`, written at build time
+outside the repository). The PDK's views leave a 0.1 um gap beside the pins
+without a blockage, where the router put vias and left about 100 violations a
+macro. Both units also keep a 10 um macro halo at 30 % utilization. The hold
+repair after the clock tree is run without the flow's buffer cap
+(`syn/pnr/hold.tcl`), because the 50 ps minimum input delay on unit ports
+that feed a register directly gives thousands of port-path hold repairs.
+
+`make budget-check` reads the routed units' port reports and, for every
+connection between units in the tops' wiring, adds the driver's clock-to-port
+delay and the receiver's port-to-register delay. It timed 110 connections:
+the worst leaves -305.8 ps for the wire (`sol_front` to `sol_col`, on
+`col_p_in`), and 11 leave less than 150 ps. It fails, also because 84
+connections through the parts of the solver and the transform engine that
+have no layout, and the channel unit's 22, cannot be timed.
 
 `make gl` runs the synthesized central netlist in the simulator with the
 PDK's cell models. Started from X, it leaves reset with every TVALID and
 TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
-the `smoke` case against the model (`gl-smoke`).
-Both were run on the netlist of the released RTL from `make synth`
-(1,391,750 cells, +94.7 ps at data pins).
+the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
+of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
 
 
 ## Channel estimator
@@ -372,10 +395,14 @@ gate-level figures (see the known issues).
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-| seq layout | `make pnr-seq`: the router did not finish in two attempts, on the RTL before the split pools: 1,918 violations at 45 % utilization and 1,434 at 25 %, 1,315 of them spacing violations on M4 at the pin edges of the register-file macros. The 2 um macro halo is the likely cause. No equivalence check without a routed netlist. |
-| Solver column layout misses setup on its ports | `make pnr-sol_col`: -96.2 ps at WC on paths from the column's input ports (from `col_floor_in`), while every path between registers meets (+164.5 ps); 116.8 ps short in the first attempt. The column's inputs are the outputs of the column before it and of the front end, which are registers, so the 700 ps port budget of the shared constraints is pessimistic there, but the constraints were not changed. |
-| xform layout | `make pnr-xform`: the router did not finish in two attempts: 4,382 violations from congestion on M4 at 45 % utilization, and at 30 % the detailed route ended with 3,325 violations and unrouted nets (1,185 at its best iteration). The eight-user delay lines and twiddle products of the two directions meet in a small area. No equivalence check without a routed netlist. |
-| chan layout not run | The channel loader with its 80 H^H macros was not laid out for lack of time. |
+| seq layout misses setup on a port path | `make pnr-seq`: the third attempt routes with 0 violations and every path between registers meets (+205.4 ps), but the input path from `sol_t_sum` misses setup by 59.3 ps at WC. The path is mostly hold buffers, because the shared constraints give unit inputs a 50 ps minimum delay while the clock tree takes about 540 ps. The first two attempts did not finish routing (1,900 and 2,110 violations at the register-file macros). |
+| Solver column layout misses setup on its ports | `make pnr-sol_col`: -49.2 ps at WC on the input path from `col_p_in`, while every path between registers meets. The column now registers its pivot, floor and clamp events at its ports (it missed by 96.2 ps before, and 116.8 ps in the first attempt). The remaining path is 56 hold buffers deep, for the same reason as in the sequencer. |
+| xform laid out by its two pipelines | `make pnr-xf_idft` and `make pnr-xf_dft` pass. The transform engine's input buffer and output registers around the pipelines have no layout of their own, and `make pnr-xform` of the whole unit was not run again. |
+| chan layout | `make pnr-chan`: neither attempt finished. After the clock tree, setup was -3,924.5 ps at WC on the plane select register (fan-out 1,536) into `chan_h_rd_data`, and hold repair stopped at about 45,000 buffers. The H^H read has since been registered at both ports of the unit, with the matched filter waiting two more cycles per beat, but the unit was not laid out again. |
+| chan normalize path misses setup | `make pnr-chan_dnorm` (the distributed build's normalize path, laid out as a part of the channel unit): -98.9 ps at WC between registers, from `norm_half_s4` to `norm_word_s5`, in one attempt. |
+| Unit budgets do not compose | `make budget-check` on the routed units: 11 of 110 timed connections leave less than 150 ps for the wire, the worst -305.8 ps (`sol_front` `fr_p_s8` to `sol_col` `col_p_in`), and demap's `dm_sb_rd_hdl`, `dm_sb_rd_addr`, `dm_sb_wr_en` and `dm_i_ready` carry 600 to 800 ps of logic after their registers. 106 connections cannot be timed, because the solver and the transform engine are laid out by parts and chan has no layout. Only the H^H read was registered. |
 | Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
+| Estimator not laid out | The channel estimator has been synthesized (`make synth-unit`, every unit and the whole block positive at data pins) but not laid out, so it has no routed netlist, equivalence proof or gate-level run. |
+| Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
