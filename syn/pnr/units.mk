@@ -7,8 +7,13 @@
 # instantiates the normalize path on its own, with one more accumulator bit
 # (chan_dnorm).
 
-PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xf_idft xf_dft demap comb chan_dnorm
+PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xf_idft xf_dft demap comb chan_dnorm \
+	$(CE_PNR_UNITS)
 PNR_PARTS := solver xform
+
+# The channel estimator's units, named ce_UNIT after bz_ce_UNIT, read the
+# estimator's own source list
+CE_PNR_UNITS := ce_ctrl ce_in ce_idft ce_noise ce_dft ce_out
 
 # Folder of each unit's sources, where it differs from the name
 pnr_dir_sol_col := solver
@@ -23,7 +28,9 @@ pnr_dir = $(or $(pnr_dir_$(1)),$(1))
 pnr_wrapper = $(wildcard syn/pnr/parts/bz_$(1).v)
 
 # Source list of a unit: shared blocks, then the unit's own files
-define pnr_sources
+pnr_sources = $(if $(filter ce_%,$(1)),-f syn/estimator_syn.f,$(call pnr_sources_detector,$(1)))
+
+define pnr_sources_detector
 +incdir+rtl/include
 +incdir+rtl/common
 rtl/common/bz_rst_sync.v
