@@ -48,6 +48,11 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Repair at both corners. The hold margin covers the step from estimated to
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
+# The estimator's IDFT phase routed 4.5 ps short of hold at BC with the
+# common margin, so it is repaired with a larger one.
+ifeq ($(BZ_UNIT),bz_ce_idft)
+export HOLD_SLACK_MARGIN ?= 45
+endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 export POST_CTS_TCL = $(BZ_ROOT)/syn/pnr/hold.tcl

@@ -382,8 +382,25 @@ of +100.9 ps with no failing endpoint. Its units, each on its own:
 | bz_ce_out | 5,911 | 1,566 | +649.7 |
 | bz_ce_fft (one forward lane) | 26,614 | 6,544 | +136.6 |
 
-The estimator has not been laid out, so it has no layout, equivalence or
-gate-level figures (see the known issues).
+Layout (RTL, outside CI): `make pnr-ce_UNIT` lays out each estimator unit
+from the detector's config and constraints, and `make equiv-ce_UNIT` proves
+the routed netlist equal to the unit's RTL. Every layout below is of the RTL
+at commit 420e457, at the WC and BC corners at 480 MHz, with every net routed.
+
+| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| bz_ce_ctrl | `make pnr-ce_ctrl` | 4,188 | 518 | +361.6 | +68.6 | +505.3 | +23.5 | 0 | proved | pass |
+| bz_ce_in | `make pnr-ce_in` | 52,014 | 60,867 | +100.1 | +56.9 | +401.7 | +16.4 | 0 | proved | pass |
+| bz_ce_idft | `make pnr-ce_idft` | 416,582 | 55,940 | +29.7 | +55.8 | +448.7 | +31.5 | 0 | proved | pass (second attempt, hold margin 45 ps) |
+| bz_ce_noise | `make pnr-ce_noise` | 5,725 | 700 | +175.8 | +80.7 | +777.5 | +23.7 | 0 | proved | pass |
+| bz_ce_dft | `make pnr-ce_dft` | 369,957 | 105,786 | +8.5 | +39.8 | +703.1 | +13.4 | 0 | proved | pass |
+| bz_ce_out | `make pnr-ce_out` | 22,088 | 221,638 | +26.7 | +81.1 | +758.7 | +7.7 | 0 | proved | pass |
+
+Area includes the macros (16 in bz_ce_in and bz_ce_idft, 32 in bz_ce_dft, 64
+in bz_ce_out). The first layout of bz_ce_idft missed hold at BC by 4.5 ps
+with the common 25 ps repair margin, so that unit is repaired with 45 ps. The units were not laid out together, so the wiring between
+them is not timed, and the estimator's synthesized netlist has not been run
+at gate level.
 
 ## Known issues
 
@@ -404,5 +421,5 @@ gate-level figures (see the known issues).
 | Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
-| Estimator not laid out | The channel estimator has been synthesized (`make synth-unit`, every unit and the whole block positive at data pins) but not laid out, so it has no routed netlist, equivalence proof or gate-level run. |
+| Estimator laid out by units only | Every estimator unit is laid out and proved equal to its RTL, but the units were not laid out together, `make budget-check` does not cover the estimator's connections, and its synthesized netlist has not been run at gate level (no smoke case and no reset from X). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
