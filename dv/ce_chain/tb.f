@@ -1,6 +1,7 @@
 -f rtl/central.f
 +incdir+rtl/ce
 -f rtl/ce/files.f
+dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_central_chk.sv
 dv/checkers/bz_chan_chk.sv
 dv/checkers/bz_ctrl_chk.sv

@@ -1,6 +1,7 @@
 +incdir+rtl/ce
 +incdir+rtl/common
 -f rtl/estimator.f
+dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_ce_top_chk.sv
 dv/checkers/bz_ce_ctrl_chk.sv
 dv/checkers/bz_ce_in_chk.sv
