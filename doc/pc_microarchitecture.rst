@@ -1,0 +1,184 @@
+Downlink precoder microarchitecture
+===================================
+
+The precoder has six units behind one reset synchronizer. A slot is prepared
+in one of two plane pairs while the blocks of the slot before it are
+precoded from the other pair. A pair is an H plane (eight one-port banks of
+2,048 words of 192 bits, one antenna's eight users a word), an A buffer (256
+words of 1,159 bits), and the beta of the slot, which the power unit holds.
+
+::
+
+  s_chn -> [load: framing, H planes, Gram, C + alpha I] --C word, token--> [inv: LDL^H, inverse, A buffers]
+                |  H plane port (preparing pair)                               | token
+                +------------------------------------------------------> [pow: power pass, beta step] --status--> ctrl
+  s_sym -> [sym: framing, beta A s] --u, F--> [ant: conj(h) u, round] -> m_ant
+                ^ A buffer port (pair in use)   ^ H plane port (pair in use)
+  APB <-> [ctrl: registers, descriptor queue, limit tables, status FIFO, counters, irq]
+
+Every unit-to-unit stream is valid/ready unless the table says otherwise, and
+every signal is named after the unit that drives it (``ld_``, ``inv_``,
+``pow_``, ``sym_``, ``ant_``, ``ctl_``). Widths and record layouts are the
+localparams of ``rtl/pc/bz_pc_defs.vh``.
+
+Slots, tokens and pairs
+-----------------------
+
+The loader takes the queue head at the first beat of the slot's channel
+packet and allocates the free pair (pair 0 first when both are free). Every
+64 beats it has the Gram of one subcarrier and sends a C word with a
+subcarrier token ``{abort, last, first, pair, ncode, tag, k}`` to the
+inverse. The inverse keeps the tokens in order and hands each to the power
+unit when the subcarrier's A word is written. When a packet erases a slot,
+the loader sends one token with ``abort`` set after any tokens it already
+sent for that slot, and a skipped slot gives a lone abort token. The power
+unit ends the slot at its ``last`` or ``abort`` token: a last token starts
+the beta step, an abort pushes the erased status entry. Status entries are
+therefore pushed in slot order.
+
+At the end of every slot (loaded or erased) the loader pushes a slot record
+``{erased, pair, mask, blocks, ncode, tag}`` to the symbols unit through an
+eight-entry FIFO. The symbols unit takes a loaded slot's blocks once
+``pow_beta_ready[pair]`` is set.
+
+Each pair has two busy bits in the loader, set together at allocation.
+``pow_prep_done[p]`` clears the preparing bit when the power unit has ended
+the slot (beta step finished or abort taken). ``ant_use_done[p]`` clears the
+using bit. The symbols unit ends every slot, whether after its last block,
+early by a later tag, or at once for an erased slot's record, by sending a
+release marker through the antennas unit, and the antennas unit pulses
+``ant_use_done[p]`` when the marker reaches its output, that is, after the
+slot's last beat has left ``m_ant``. A pair is free when both bits are clear. The loader also clears
+``pow_beta_ready[p]`` by ``ld_alloc[p]``. The checkers count work in flight
+per pair and assert it zero at every release.
+
+Unit ports
+----------
+
+Control to loader:
+
+===================== ==== ================================================
+Signal                Bits Meaning
+===================== ==== ================================================
+ctl_desc_valid        1    queue not empty
+ctl_desc              42   head descriptor record
+ctl_desc_level        3    descriptors queued (0 to 4)
+ld_desc_take          1    pop the head (one per cycle at most)
+===================== ==== ================================================
+
+The loader checks that an ahead tag ``T'`` has its descriptor queued
+(``ctl_desc_level`` at least ``(T' - T) mod 16 + 1``) before it erases the
+skipped slots one pop a cycle.
+
+Loader to inverse (valid/ready): ``ld_c_valid``, ``inv_c_ready``,
+``ld_c_word`` (1,148 bits), ``ld_c_mask`` (8), ``ld_c_tok`` (18). An abort
+token carries no C word. The loader sends at most one C word per 64 cycles.
+
+Inverse to power (valid/ready): ``inv_tok_valid``, ``pow_tok_ready``,
+``inv_tok`` (18). The A word of the token's subcarrier is in the A buffer
+when the token is offered.
+
+H plane ports, owned by the loader, fixed latency ``PC_RD_LAT`` (2) from the
+cycle a request is granted to the cycle the data is valid:
+
+===================== ==== ================================================
+Signal                Bits Meaning
+===================== ==== ================================================
+pow_h_req             1    power unit read of the preparing pair
+pow_h_pair            1    its pair
+pow_h_addr            11   row ``(k, g)``, address ``8k + g``
+ld_h_gnt              1    granted this cycle (the loader's own write has
+                           priority, and it writes at most one row in eight
+                           cycles)
+ld_h_pow_rdata        1536 row: bank j (antenna 8g + j) at [192j+191:192j]
+ant_h_req             1    antennas unit read of the pair in use, always
+                           granted
+ant_h_pair            1
+ant_h_addr            11
+ld_h_ant_rdata        1536
+===================== ==== ================================================
+
+A buffer ports, owned by the inverse, with the same latency:
+
+===================== ==== ================================================
+Signal                Bits Meaning
+===================== ==== ================================================
+pow_a_req             1    power unit read of the preparing pair
+pow_a_pair            1
+pow_a_addr            8    subcarrier k
+inv_a_gnt             1    granted this cycle (the inverse's write has
+                           priority)
+inv_a_pow_rdata       1159 A word
+sym_a_req             1    symbols unit read of the pair in use, always
+                           granted
+sym_a_pair            1
+sym_a_addr            8
+inv_a_sym_rdata       1159
+===================== ==== ================================================
+
+Power unit and control:
+
+===================== ==== ================================================
+Signal                Bits Meaning
+===================== ==== ================================================
+pow_beta_busy         1    a beta step runs, from its first cycle
+pow_limit_idx         6    antenna whose committed limit is read
+ctl_limit             16   committed limit of ``pow_limit_idx``, one cycle
+                           after the index
+pow_stat_valid        1    status push, one cycle
+pow_stat              35   entry ``{be, bm, erased, tag, antenna}``
+===================== ==== ================================================
+
+The commit in control copies the pending table when ``pow_beta_busy`` is low
+in the cycle of the commit and the cycle after. Otherwise it is held until
+``pow_beta_busy`` falls. The power unit raises ``pow_beta_busy`` one cycle
+before it reads the first limit.
+
+Power unit to symbols unit and loader: ``pow_beta_ready[1:0]``, ``pow_bm0``,
+``pow_be0``, ``pow_bm1``, ``pow_be1`` (beta of each pair, valid while ready),
+``pow_prep_done[1:0]`` (one-cycle pulses to the loader). Loader to power
+unit: ``ld_alloc[1:0]`` (one-cycle pulses).
+
+Loader to symbols unit: ``ld_slot_valid``, ``sym_slot_ready``, ``ld_slot``
+(20). Symbols unit to antennas unit (valid/ready), one subcarrier a
+transfer at most every eight cycles:
+
+===================== ==== ================================================
+Signal                Bits Meaning
+===================== ==== ================================================
+sym_u_valid           1
+ant_u_ready           1
+sym_u                 288  ``u18[u]`` at [36u+35:36u]
+sym_u_f               7    output shift F
+sym_u_k               8    subcarrier
+sym_u_ncode           2
+sym_u_pair            1
+sym_u_tag             4
+sym_u_block           4
+sym_u_zero            1    send zeros (erased slot)
+sym_u_erased_all      1    erased flag on every beat (erased slot)
+sym_u_erased_last     1    erased flag on the packet's last beat
+sym_u_release         1    marker only: release ``sym_u_pair`` once every
+                           earlier beat has left
+===================== ==== ================================================
+
+Counter events to control, one-cycle pulses with amounts: ``ld_chn_err``,
+``sym_err``, ``sym_skip`` with ``sym_skip_count`` (4), ``inv_clamp_count``
+(4), ``ant_sat_count`` (5), ``ant_block_done``, ``ctl_`` status FIFO push
+comes from ``pow_stat_valid``. The antennas unit gives ``ant_use_done[1:0]``
+to the loader.
+
+Rates
+-----
+
+=========== ================================================================
+Unit        Rate
+=========== ================================================================
+load        one channel beat a cycle, a row written every eight beats, the
+            Gram one antenna a cycle, a C word every 64 cycles
+inv         one subcarrier per 64 cycles sustained, several in flight
+pow         one antenna a cycle, a row read every eight cycles, an A word
+            per subcarrier; beta step of 64 cycles per check round
+sym         one A row a cycle, a subcarrier every eight cycles
+ant         one output beat a cycle, a row read a cycle
+=========== ================================================================
