@@ -37,11 +37,12 @@ $(SYN_NETLIST): $(SYN_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
 # One unit on its own, with the same libraries, macros and constraints, for
 # example make synth-unit SYN_UNIT=bz_solver. The unit's ports take the port
 # budgets of the constraints, so paths from its inputs are listed apart.
-# Estimator units (bz_ce_*) read the estimator's own source list.
+# Estimator units (bz_ce_*) and precoder units (bz_pc_*) read their own
+# block's source list.
 SYN_UNIT ?=
 SYN_UNIT_TOP = $(if $(filter bz_%,$(SYN_UNIT)),$(SYN_UNIT),bz_$(SYN_UNIT))
 SYN_UNIT_DIR = $(BUILD)/synth-$(SYN_UNIT)
-SYN_UNIT_LIST = $(if $(filter bz_ce_%,$(SYN_UNIT_TOP)),syn/estimator_syn.f,syn/units_syn.f)
+SYN_UNIT_LIST = $(if $(filter bz_ce_%,$(SYN_UNIT_TOP)),syn/estimator_syn.f,$(if $(filter bz_pc_%,$(SYN_UNIT_TOP)),syn/precoder_syn.f,syn/units_syn.f))
 
 synth-unit:
 	@test -n "$(SYN_UNIT)" || { echo "set SYN_UNIT, for example SYN_UNIT=bz_solver"; exit 1; }
