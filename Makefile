@@ -11,12 +11,12 @@ SLANG ?= slang
 
 BUILDS := central distributed
 
-.PHONY: all lint test elab clean lint-estimator elab-estimator
+.PHONY: all lint test elab clean lint-estimator elab-estimator lint-precoder elab-precoder
 
 all: lint test elab
 
 # Lint: Verilator and slang on each shipped build and the estimator
-lint: $(addprefix lint-,$(BUILDS)) lint-estimator
+lint: $(addprefix lint-,$(BUILDS)) lint-estimator lint-precoder
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$*.f --top-module bz_$*_top
@@ -24,7 +24,7 @@ lint-%:
 
 # Elaboration: the synthesis reader refuses latches, loops, undriven and
 # multiply driven nets
-elab: $(addprefix elab-,$(BUILDS)) elab-estimator
+elab: $(addprefix elab-,$(BUILDS)) elab-estimator elab-precoder
 
 elab-%:
 	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
@@ -36,6 +36,14 @@ lint-estimator:
 
 elab-estimator:
 	$(SYNTH_LINT) --top bz_ce_top -f rtl/estimator.f
+
+# The downlink precoder, a block of its own with top bz_pc_top
+lint-precoder:
+	$(VERILATOR) --lint-only -Wall -f rtl/precoder.f --top-module bz_pc_top
+	$(SLANG) -q -f rtl/precoder.f --top bz_pc_top
+
+elab-precoder:
+	$(SYNTH_LINT) --top bz_pc_top -f rtl/precoder.f
 
 # Self-checking tests: model, unit testbenches, top level
 TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain
