@@ -129,10 +129,12 @@ pow_stat_valid        1    status push, one cycle
 pow_stat              35   entry ``{be, bm, erased, tag, antenna}``
 ===================== ==== ================================================
 
-The commit in control copies the pending table when ``pow_beta_busy`` is low
-in the cycle of the commit and the cycle after. Otherwise it is held until
-``pow_beta_busy`` falls. The power unit raises ``pow_beta_busy`` one cycle
-before it reads the first limit.
+The commit in control copies the pending table at the end of the commit's
+access cycle when ``pow_beta_busy`` is low in that cycle. Otherwise it is
+held and copied at the end of the first cycle in which ``pow_beta_busy`` is
+low. The power unit raises ``pow_beta_busy`` in the first cycle of the step,
+at least one cycle before it presents the first ``pow_limit_idx``, and keeps
+it high until the step's last limit read has returned.
 
 Power unit to symbols unit and loader: ``pow_beta_ready[1:0]``, ``pow_bm0``,
 ``pow_be0``, ``pow_bm1``, ``pow_be1`` (beta of each pair, valid while ready),
