@@ -65,6 +65,7 @@ include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/formal/ce_formal.mk
+include dv/formal/pc_formal.mk
 include dv/cov/cov.mk
 include dv/cov/ce_cov.mk
 
@@ -90,8 +91,8 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 test-ce-quick:
 	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)" CE_FAIL_FAST=1
 
-# The estimator's proofs run with the detector's
-formal: formal-ce
+# The estimator's and the precoder's proofs run with the detector's
+formal: formal-ce formal-pc
 
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb
