@@ -15,11 +15,13 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 MUTANT_DIR = os.path.join(ROOT, "dv", "mutants")
 
-# Each block has its own table, waivers and known survivors. The estimator's
-# units are the file name parts after bz_ce_ in rtl/ce.
+# Each block has its own table, waivers and known survivors. The companion
+# blocks' units are the file name parts after bz_ce_ in rtl/ce and after
+# bz_pc_ in rtl/pc.
 BLOCKS = {
     "detector": {"prefix": "", "id": "M", "lint": "lint-central", "quick": "test-top-quick"},
     "estimator": {"prefix": "ce_", "id": "E", "lint": "lint-estimator", "quick": "test-ce-quick"},
+    "precoder": {"prefix": "pc_", "id": "P", "lint": "lint-precoder", "quick": "test-pc-quick"},
 }
 TABLE = os.path.join(MUTANT_DIR, "mutants.tsv")
 WAIVERS = os.path.join(MUTANT_DIR, "waivers.txt")
@@ -66,16 +68,18 @@ SKIP = re.compile(
 )
 
 
-CE_UNIT = re.compile(r"bz_ce_([a-z]+)")
+COMPANION_UNIT = re.compile(r"bz_(ce|pc)_([a-z]+)")
 
 
 def rtl_files(block):
     if block == "estimator":
-        return ce_files()
+        return companion_files("ce")
+    if block == "precoder":
+        return companion_files("pc")
     found = []
     for unit in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         folder = os.path.join(ROOT, "rtl", unit)
-        if unit in ("include", "common", "top", "ce") or not os.path.isdir(folder):
+        if unit in ("include", "common", "top", "ce", "pc") or not os.path.isdir(folder):
             continue
         for name in sorted(os.listdir(folder)):
             path = os.path.join(folder, name)
@@ -89,19 +93,19 @@ def rtl_files(block):
     return found
 
 
-def ce_files():
+def companion_files(folder_name):
     found = []
-    folder = os.path.join(ROOT, "rtl", "ce")
+    folder = os.path.join(ROOT, "rtl", folder_name)
     for name in sorted(os.listdir(folder)):
         path = os.path.join(folder, name)
-        match = CE_UNIT.match(name)
-        if not name.endswith(".v") or not match or match.group(1) == "top":
+        match = COMPANION_UNIT.match(name)
+        if not name.endswith(".v") or not match or match.group(2) == "top":
             continue
         with open(path) as handle:
             head = handle.readline()
         if "generated" in head.lower():
             continue
-        found.append((match.group(1), os.path.relpath(path, ROOT)))
+        found.append((match.group(2), os.path.relpath(path, ROOT)))
     return found
 
 
@@ -141,6 +145,8 @@ SHARES = {
                  "xform": (2, 2), "demap": (2, 2), "comb": (1, 1)},
     "estimator": {"ctrl": (3, 2), "in": (2, 3), "idft": (2, 2), "noise": (2, 2), "dft": (2, 2),
                   "out": (2, 2), "fft": (2, 2)},
+    "precoder": {"ctrl": (3, 2), "load": (3, 2), "inv": (2, 3), "pow": (2, 3), "sym": (3, 2),
+                 "ant": (2, 3)},
 }
 
 
@@ -256,7 +262,7 @@ def id_notes(path):
     with open(path) as handle:
         for paragraph in handle.read().split("\n\n"):
             words = paragraph.split()
-            if len(words) > 1 and re.fullmatch(r"[ME]\d+", words[0]):
+            if len(words) > 1 and re.fullmatch(r"[MEP]\d+", words[0]):
                 found[words[0]] = " ".join(words[1:])
     return found
 
