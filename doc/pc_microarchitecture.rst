@@ -31,7 +31,10 @@ subcarrier token ``{abort, last, first, pair, ncode, tag, k}`` to the
 inverse. The inverse keeps the tokens in order and hands each to the power
 unit when the subcarrier's A word is written. When a packet erases a slot,
 the loader sends one token with ``abort`` set after any tokens it already
-sent for that slot, and a skipped slot gives a lone abort token. The power
+sent for that slot. This token has ``first`` clear and the slot's pair. A
+skipped slot, which never had a pair, gives a lone abort token with ``first``
+set, and the power unit pushes its erased entry without a
+``pow_prep_done``. The power
 unit ends the slot at its ``last`` or ``abort`` token: a last token starts
 the beta step, an abort pushes the erased status entry. Status entries are
 therefore pushed in slot order.
