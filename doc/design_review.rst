@@ -363,3 +363,96 @@ plan before its RTL was written.
      - ``make measure-ce-perf`` (N = 64, 128 and 256, CP = 0 and N/8, eight
        data blocks between slots: backpressure, noise and last-beat
        latency) and estimator case ``back_to_back`` (short slots, no loss).
+
+Downlink precoder
+-----------------
+
+The precoder's plan was reviewed in the same way, with the requirements, the
+plan and the detector's and estimator's stream and format sections. Five
+faults were found and fixed in the plan before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - User mask 0x7F, users 4 to 6 20 dB down, alpha for 30 dB SNR. The
+       masked user's diagonal of ``C`` (alpha, or 1 LSB squared) inverts to
+       about 2^13 times the strong users' entries and sets the one exponent
+       of ``A``, so their 18-bit mantissas keep about 5 bits. The strong
+       users lose about 12 dB of SINR, and the masked pivot counts as
+       clamped on every subcarrier.
+     - critical
+     - The masked diagonal takes the normalized block's full-scale mantissa
+       after the exponent is set from the active users alone. The masked
+       row and column of ``A`` are zeroed, and masked users never set an
+       exponent or count as clamped.
+     - ``make measure-pc-accuracy`` points with users masked beside a user
+       20 dB down at 30 dB SNR, precoder case ``mask_change`` (masks
+       changing between back-to-back slots, every beat against the model,
+       CLAMP at 0), and the model test of the same slot.
+   * - 2
+     - Firmware derates all 64 antennas with 64 APB writes while slots run.
+       A beta step that starts after the 20th write takes a torn table, and
+       if the limiting antenna is among the rest, antennas 20 to 63 transmit
+       up to 3 dB above the intended limit for up to 14 blocks.
+     - high
+     - Pending and committed limit tables with a commit register. Beta
+       steps read the committed table. A commit applies from the first beta
+       step that starts after it, and one that meets a running step waits
+       for its end.
+     - Precoder case ``limits_commit`` (the whole table rewritten and
+       committed while slots run, with commits in the cycle before a beta
+       step, in its first cycle and inside it), every status entry and beat
+       against the model. Proof ``bz_pc_ctrl@limit`` and the control
+       checker's ``a_l_no_copy_busy``, ``a_l_held`` and ``a_l_release``.
+   * - 3
+     - N = 64, blocks 5 and later of slot S dropped upstream, so a block
+       tagged S+1 ends S early and frees its pair while the antennas unit
+       still holds u for the last subcarriers and the sink stalls. The
+       channel of S+2 loads into that plane and the last subcarriers go out
+       precoded with the channel of S+2. The same happens when a short
+       channel packet erases a slot whose subcarriers are still in the
+       inverse and the power pass.
+     - medium
+     - Every kind of end releases a pair only when the symbols unit, the
+       antennas unit and its output stage, the inverse and the power pass
+       hold no work of the slot. The release travels as a marker behind the
+       slot's last beat, and a count of work in flight per pair is asserted
+       zero at release.
+     - Precoder cases ``early_end_held`` (a slot ended early by a later tag
+       with the sink held) and ``chn_short`` (a short channel packet while
+       the next channel waits), and the pair assertions of the loader's
+       checker in every run.
+   * - 4
+     - The reciprocal of ``P_a`` and the inverse square root are
+       approximate, so rounding beta down could still give a code 0.01 LSB
+       too high and exceed ``P_a`` by parts per million, and two antennas
+       with close ratios could be ranked wrongly. The exact bound failed on
+       a few percent of slots.
+     - medium
+     - The limiting antenna is found by cross-multiplication, and beta is
+       checked by multiplication against every antenna and stepped down one
+       code while any check fails.
+     - The model test of the exact bound over many random slots, precoder
+       case ``limits_close`` (two antennas whose ratios are one code apart,
+       both orders), and the testbench's bound check on the RTL's own beta
+       in every run.
+   * - 5
+     - A six-block slot at N = 64 lasts 6,750 cycles, but an N = 256 slot
+       after it needs about 16,984 cycles of preparation once the pair
+       frees, so the symbol stream stalls for about 10,200 cycles. Six
+       blocks at N = 128 before N = 256 leave about 3,500.
+     - medium
+     - The gapless condition is the slot in use lasting at least
+       ``64 N_next`` plus the beta time. The interface states the limit and
+       the resulting gap, and the target is split into constant-N and
+       N-changing cases.
+     - ``make measure-pc-perf`` line-rate runs at each N with six-block
+       slots, and the run with N growing and shrinking, which checks the
+       gap against the interface's figure and that nothing is lost.
