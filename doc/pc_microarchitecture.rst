@@ -51,7 +51,18 @@ using bit. The symbols unit ends every slot, whether after its last block,
 early by a later tag, or at once for an erased slot's record, by sending a
 release marker through the antennas unit, and the antennas unit pulses
 ``ant_use_done[p]`` when the marker reaches its output, that is, after the
-slot's last beat has left ``m_ant``. A pair is free when both bits are clear. The loader also clears
+slot's last beat has left ``m_ant``. A pair is free when both bits are clear. The symbols unit releases
+every record in order, a skipped slot's included, and the loader keeps the
+ended slots in order so that it can ignore the release of a skipped slot. The
+pair field of a skipped slot's record and token is nominal, and no unit reads
+a plane or an A buffer for it.
+
+A C word's token is queued at the subcarrier's 64th beat, and C words are
+offered at least 64 cycles apart. An abort token carries the subcarrier of
+the beat that erased the slot. A packet without TLAST on beat ``64N`` erases
+its slot there, so a last token is never followed by an abort. The H plane
+read data come from the macro outputs through two multiplexers in the cycle
+``PC_RD_LAT`` after the grant, so the consumers register them. The loader also clears
 ``pow_beta_ready[p]`` by ``ld_alloc[p]``. The checkers count work in flight
 per pair and assert it zero at every release.
 
