@@ -1,0 +1,1 @@
+"""Bit-accurate and double-precision models of the downlink precoder."""
