@@ -113,8 +113,7 @@ class Case:
         self.chn_lines = []
         self.sym_lines = []
         self.cycles = 20000
-        self.queued = 0
-        self.beats_in = 0
+        self.waited = 0
 
     # Data
 
@@ -221,9 +220,9 @@ class Case:
             self.blocks(i)
 
     def wait_status(self):
-        line = "wait status {}".format(self.model.pushed)
-        if not self.script or self.script[-1] != line:
-            self.script.append(line)
+        if self.waited != self.model.pushed:
+            self.script.append("wait status {}".format(self.model.pushed))
+            self.waited = self.model.pushed
 
     def write_limits(self, values, first=0):
         for a, value in enumerate(values, start=first):
@@ -296,6 +295,7 @@ class Case:
         elif "reset" in step:
             self.model.reset()
             self.tags = {}
+            self.waited = 0
             self.script.append("reset")
         elif "drain" in step:
             self.script.append("drain")
