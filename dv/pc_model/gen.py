@@ -13,12 +13,14 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
+from pcmodel import arith as A  # noqa: E402
 from pcmodel import channel as CH  # noqa: E402
 from pcmodel import fmt as F  # noqa: E402
 from pcmodel import tlm  # noqa: E402
 
 SLOT_DEFAULTS = dict(n=64, blocks=4, mask=0xFF, alpha=None, snr_db=30.0, level=CH.LEVEL, spread_db=0.0, user_db=None,
-                     near_singular=0.0, paths=4, qam=16, cycles=0, sym_cycles=0)
+                     near_singular=0.0, paths=4, qam=16, sym_level=CH.SYM_RMS, cycles=0, sym_cycles=0,
+                     limits_close=None)
 NCODE = {64: 0, 128: 1, 256: 2}
 REGS = dict(ID=F.R_ID, DESC_SIZE=F.R_DESC_SIZE, DESC_ALPHA=F.R_DESC_ALPHA, DESC_PUSH=F.R_DESC_PUSH, QUEUE=F.R_QUEUE,
             STATUS=F.R_STATUS, STATUS_BETA=F.R_STATUS_BETA, STATUS_POP=F.R_STATUS_POP, IRQ_STATUS=F.R_IRQ_STATUS,
@@ -92,12 +94,35 @@ def address(name):
 
 
 def limit_table(spec, seed):
+    """A list of 64 codes, {"top": T, "spread_db": D} or {"all": P, "ramp": d, "a": {antenna: P}}."""
     if isinstance(spec, list):
         if len(spec) != F.NANT:
             raise ValueError("a limit table has 64 entries")
         return [int(v) for v in spec]
+    if "all" in spec:
+        table = [min(65535, max(1, int(spec["all"]) + int(spec.get("ramp", 0)) * a)) for a in range(F.NANT)]
+        for a, value in spec.get("a", {}).items():
+            table[int(a)] = int(value)
+        return table
     rng = np.random.default_rng([seed, 1 << 22])
     return CH.limits_for(rng, spec.get("spread_db", 3.0), spec.get("top", 1024))
+
+
+def close_limits(acc, first, second):
+    """Limits with antenna first limiting and second one code of its limit away, the rest at 65535."""
+    others = max([acc[x] for x in range(F.NANT) if x not in (first, second)] + [1])
+    if acc[first] == 0 or acc[second] == 0:
+        raise tlm.ScriptError("limits_close needs power on both antennas")
+    p_first = max(1, min(1024, (65535 * acc[first]) // (2 * others)))
+    # the smallest P[second] that still leaves first limiting
+    p_second = (acc[second] * p_first) // acc[first] + 1
+    if p_second > 65535:
+        p_first = max(1, (65534 * acc[first]) // acc[second])
+        p_second = (acc[second] * p_first) // acc[first] + 1
+    table = [65535] * F.NANT
+    table[first] = p_first
+    table[second] = p_second
+    return table
 
 
 class Case:
@@ -114,6 +139,7 @@ class Case:
         self.sym_lines = []
         self.cycles = 20000
         self.waited = 0
+        self.closed = set()
 
     # Data
 
@@ -129,7 +155,7 @@ class Case:
     def symbols(self, i, block):
         slot = self.slots[i]
         rng = np.random.default_rng([self.seed, i, block])
-        return CH.qam(rng, (slot["n"], F.NUSR), slot["qam"])
+        return CH.qam(rng, (slot["n"], F.NUSR), slot["qam"], slot["sym_level"])
 
     def junk_words(self, count):
         lanes = self.junk.integers(0, 1 << 32, (count, F.NLANE), dtype=np.uint64)
@@ -167,6 +193,13 @@ class Case:
     def chn(self, step):
         i = step["chn"]
         n = self.slots[i]["n"]
+        if self.slots[i]["limits_close"] and i not in self.closed:
+            self.closed.add(i)
+            first, second = self.slots[i]["limits_close"]
+            data = self.channel(i)
+            probe = A.Slot(descriptor(self.slots[i]), data.h_re, data.h_im, [1] * F.NANT)
+            self.write_limits(close_limits(probe.acc, int(first), int(second)))
+            self.commit(dict(commit=1))
         tag = self.tag_for(step, i)
         count = step.get("beats", 64 * n)
         if step.get("junk"):
@@ -235,8 +268,9 @@ class Case:
             tag = self.tags.get(step["sync"])
             if tag is None:
                 raise tlm.ScriptError("commit_sync to slot {} before its push".format(step["sync"]))
-            self.model.commit_sync(tag)
-            self.script.append("commit_sync {:x}".format(tag))
+            offset = int(step.get("offset", 0))
+            self.model.commit_sync(tag, before=offset < 0)
+            self.script.append("commit_sync {:x} {}".format(tag, offset))
             return
         self.wait_status()
         self.model.write(F.R_LIMIT_COMMIT, 1)
@@ -256,7 +290,11 @@ class Case:
             first, stop = step["run"]
             self.run(first, stop, step.get("ahead", 1))
         elif "push" in step:
+            before = len(self.script)
             self.push(step["push"], step.get("set"), step.get("must_pass", False))
+            if "expect_error" in step and int(self.script[before].split()[-1]) != int(step["expect_error"]):
+                raise tlm.ScriptError("push of slot {} does not give PSLVERR {}".format(step["push"],
+                                                                                       step["expect_error"]))
         elif "chn" in step:
             self.chn(step)
         elif "blk" in step:
@@ -276,6 +314,13 @@ class Case:
             self.script.append("wait {}".format(step["wait"]))
         elif "wait_status" in step:
             self.wait_status()
+        elif "wait_blocks" in step:
+            count = step["wait_blocks"]
+            done = self.model.counters_since_reset["packets"]
+            count = done if count == "all" else int(count)
+            if count > done:
+                raise tlm.ScriptError("wait_blocks {} would never end ({} packets)".format(count, done))
+            self.script.append("wait blocks {}".format(count))
         elif "pop" in step:
             if not self.model.status_held:
                 raise tlm.ScriptError("pop without status_hold races the status reader")
@@ -298,7 +343,8 @@ class Case:
             self.waited = 0
             self.script.append("reset")
         elif "drain" in step:
-            self.script.append("drain")
+            self.script.append("drain {} {}".format(self.model.counters_since_reset["beats"],
+                                                   self.model.pushed - self.model.dropped))
             self.script.append("gap {}".format(SETTLE_CYCLES))
         elif "check" in step:
             names = step["check"] if isinstance(step["check"], list) else [step["check"]]
@@ -343,6 +389,9 @@ class Case:
         with open(os.path.join(out, "status.txt"), "w") as f:
             for line in self.model.status:
                 f.write("reset\n" if line == "reset" else line.line() + "\n")
+        with open(os.path.join(out, "power.txt"), "w") as f:
+            for line in self.model.power:
+                f.write(line + "\n")
         with open(os.path.join(out, "meta.json"), "w") as f:
             json.dump(self.meta(), f, indent=1)
             f.write("\n")
@@ -361,7 +410,7 @@ class Case:
             blocks=sum(r.sent for r in results),
             ant_beats=sum(1 for line in self.model.ant if line != "reset"),
             status_entries=sum(1 for line in self.model.status if line != "reset"),
-            dropped=self.model.dropped,
+            dropped=self.model.dropped_total,
             clamps=sum(r.clamps for r in results),
             out_sat=sum(r.out_sat for r in results),
             step_downs=sum(r.prep.beta["steps"] for r in results if r.prep is not None),

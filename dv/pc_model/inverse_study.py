@@ -58,7 +58,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args(argv)
     rng = np.random.default_rng(args.seed)
-    print("%-44s %6s %7s | %9s %6s | %9s %6s" % ("channel", "tested", "clamped", "spec", "fail", "aware", "fail"))
+    print("%-44s %6s %7s | %9s %6s | %9s %6s" % ("channel", "tested", "clamped", "unscaled", "fail", "design", "fail"))
     for name, kw in ROWS:
         r = study(rng, args.n, args.slots, **kw)
         print("%-44s %6d %7d | %9.3f %6d | %9.3f %6d" % (name, r["count"], r["clamped"], r["spec"], r["spec_fail"],

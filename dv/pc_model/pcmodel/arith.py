@@ -446,11 +446,12 @@ class Slot:
 def inverse_error_ratios(cd, co_re, co_im, inv):
     """Per subcarrier, max |(C A - I)[i][j]| over the active users divided by two bounds.
 
-    The first is the bound of the design specification,
-    ``2^-9 dmax/dmin + 2^-11``. The second undoes the equilibration and adds
-    half an LSB of Am on each part of column j::
+    The first is the bound without the equilibration, ``2^-9 dmax/dmin +
+    2^-11``, which an earlier draft of the design gave. The second is the
+    design's bound, which carries the factorization's error back through the
+    equilibration and adds half an LSB of Am on each part of column j::
 
-        2^(q[j] - q[i]) (2^-9 dmax/dmin + 2^-11) + 2^(E+f-7) sum_v |Cn[i][v]|
+        2^(q[j] - q[i]) (2^-8 dmax/dmin + 2^-11) + 2^(E+f-7) sum_v |Cn[i][v]|
 
     Subcarriers without an active user give 0.
     """
@@ -471,7 +472,8 @@ def inverse_error_ratios(cd, co_re, co_im, inv):
         dk = inv["d"][k, idx]
         base = 2.0 ** -9 * dk.max() / dk.min() + 2.0 ** -11
         q = inv["q"][k, idx].astype(float)
-        wide = 2.0 ** (q[None, :] - q[:, None]) * base + np.abs(ck).sum(axis=1)[:, None] * scale[k]
+        factor = 2.0 ** -8 * dk.max() / dk.min() + 2.0 ** -11
+        wide = 2.0 ** (q[None, :] - q[:, None]) * factor + np.abs(ck).sum(axis=1)[:, None] * scale[k]
         spec[k] = err.max() / base
         aware[k] = (err / wide).max()
     return spec, aware

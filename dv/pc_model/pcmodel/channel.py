@@ -68,14 +68,16 @@ class Channel:
         return self.h_re + 1j * self.h_im
 
 
-def qam(rng, shape, order=16):
-    """QAM symbols at RMS 4096 (S_ref), rounded to Q15.0."""
+def qam(rng, shape, order=16, rms=SYM_RMS):
+    """QAM symbols at an RMS amplitude (4,096 for S_ref), rounded and saturated to Q15.0."""
     side = int(round(np.sqrt(order)))
     levels = 2 * np.arange(side) - (side - 1)
-    scale = SYM_RMS / np.sqrt(2 * np.mean(levels ** 2.0))
+    scale = rms / np.sqrt(2 * np.mean(levels ** 2.0))
     re = levels[rng.integers(0, side, shape)] * scale
     im = levels[rng.integers(0, side, shape)] * scale
-    return np.floor(re + 0.5).astype(np.int64), np.floor(im + 0.5).astype(np.int64)
+    top = (1 << (F.SYM_W - 1)) - 1
+    return (np.clip(np.floor(re + 0.5), -top - 1, top).astype(np.int64),
+            np.clip(np.floor(im + 0.5), -top - 1, top).astype(np.int64))
 
 
 def limits_for(rng, spread_db=3.0, top=1024):

@@ -52,6 +52,8 @@ class Precoder:
         self.keep_detail = keep_detail
         self.ant = []
         self.status = []
+        self.power = []
+        self.dropped_total = 0
         self.slots = []
         self.started = False
         self.reset()
@@ -62,6 +64,7 @@ class Precoder:
         if self.started:
             self.ant.append("reset")
             self.status.append("reset")
+            self.power.append("reset")
         self.started = True
         self.staged = [0, 0]
         self.irq_enable = 0
@@ -76,6 +79,7 @@ class Precoder:
         self.status_held = False
         self.pushed = 0
         self.dropped = 0
+        self.counters_since_reset = dict(packets=0, beats=0)
         self.chn_expected = 0
         self.chn_beats = []
         self.sym_beats = []
@@ -179,13 +183,18 @@ class Precoder:
             return 1
         return 0
 
-    def commit_sync(self, tag):
-        """A commit that meets the start of the beta step of the slot with this tag."""
+    def commit_sync(self, tag, before=False):
+        """A commit timed against the beta step of the slot with this tag.
+
+        In the cycle before the step starts (before) the step takes the new
+        table. From its first cycle on, the commit is held, the step keeps
+        the old table and the copy is made at its end.
+        """
         if self.armed is not None:
             raise ScriptError("a synchronized commit is already armed")
-        if any(s.tag == tag and not s.erased for s in self.live):
+        if any(s.tag == tag for s in self.live) or self.chn_slot is not None and self.chn_slot.tag == tag:
             raise ScriptError("commit_sync after the channel of slot tag {}".format(tag))
-        self.armed = tag
+        self.armed = (tag, before)
 
     # Status FIFO
 
@@ -206,6 +215,7 @@ class Precoder:
             return
         if len(self.fifo) >= F.STATUS_DEPTH:
             self.dropped += 1
+            self.dropped_total += 1
             self.count("status_ovf")
             return
         self.fifo.append(entry)
@@ -291,13 +301,19 @@ class Precoder:
             self._erase_taken(slot)
             return
         h_re, h_im = F.channel_of(self.chn_words, slot.desc.n)
+        armed = self.armed is not None and self.armed[0] == slot.tag
+        if armed and self.armed[1]:
+            self.committed = list(self.pending)
         slot.limits = list(self.committed)
         slot.prep = A.Slot(slot.desc, h_re, h_im, slot.limits)
         slot.clamps = slot.prep.clamps
         self.count("clamp", slot.clamps)
         beta = slot.prep.beta
+        self.power.append("{:x} {} {} {} {}".format(
+            slot.tag, slot.desc.nlog, slot.prep.r, " ".join("{:04x}".format(p) for p in slot.limits),
+            " ".join("{:014x}".format(a) for a in slot.prep.acc)))
         self.push_status(Status(beta["c"], slot.tag, 0, beta["bm"], beta["be"]))
-        if self.armed is not None and self.armed == slot.tag:
+        if armed:
             self.committed = list(self.pending)
             self.armed = None
 
@@ -407,6 +423,8 @@ class Precoder:
                 tusers[-1] |= 0x100
         for i, (tu, word) in enumerate(zip(tusers, out)):
             self.ant.append((tu, int(i == len(out) - 1), word))
+        self.counters_since_reset["packets"] += 1
+        self.counters_since_reset["beats"] += len(out)
         slot.sent += 1
         slot.blocks.append(index)
         self.count("blocks_done")
