@@ -1,5 +1,8 @@
 rtl/pc/bz_pc_rsqrt_table.v
 rtl/pc/bz_pc_ctrl.v
+rtl/pc/bz_pc_load_gram.v
+rtl/pc/bz_pc_load_norm.v
+rtl/pc/bz_pc_load_hram.v
 rtl/pc/bz_pc_load.v
 rtl/pc/bz_pc_inv.v
 rtl/pc/bz_pc_pow.v
