@@ -183,13 +183,23 @@ module bz_pc_load (
   wire ld_in_head = (ld_state_q == LD_HEAD);
   wire ld_in_data = (ld_state_q == LD_DATA);
 
-  // Ready. Only the first beat of a packet looks at its tag.
+  // The last beat of a row reserves the H plane for the write a cycle ahead.
+  // A reservation that went unused while the power unit waited gives the
+  // power unit the next cycle, so a stalled source never starves its reads.
+  reg ld_pow_turn_q;
+  wire ld_hram_blocked;
+  wire ld_row_next = ld_in_data && (ld_beat_q[2:0] == LD_LAST_USER);
+  wire ld_row_yield = ld_row_next && ld_pow_turn_q;
+  wire ld_resv = ld_row_next && !ld_pow_turn_q;
+
+  // Ready. Only the first beat of a packet looks at its tag, and only while
+  // it is offered.
   reg ld_ready;
 
   always @(*) begin
     case (ld_state_q)
-      LD_HEAD: ld_ready = ld_tag_equal ? ld_head_ok : ld_tag_behind;
-      LD_DATA: ld_ready = (ld_beat_q[5:0] != 6'd0) || ld_start_ok;
+      LD_HEAD: ld_ready = s_chn_tvalid && (ld_tag_equal ? ld_head_ok : ld_tag_behind);
+      LD_DATA: ld_ready = ((ld_beat_q[5:0] != 6'd0) || ld_start_ok) && !ld_row_yield;
       LD_DROP: ld_ready = 1'b1;
       default: ld_ready = 1'b0;
     endcase
@@ -444,9 +454,6 @@ module bz_pc_load (
   reg [PC_HWORD_W-1:0] ld_beat_packed;
   reg [PC_HROW_W-1:0] ld_row_in;
   reg [PC_HROW_W-1:0] ld_row_q;
-  reg ld_row_wr_q;
-  reg [PC_HADDR_W-1:0] ld_row_addr_q;
-  reg ld_row_pair_q;
   reg ld_row_first_q;
   reg ld_row_emit_q;
   reg ld_upd_active_q;
@@ -477,11 +484,11 @@ module bz_pc_load (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_row_wr_q <= 1'b0;
+      ld_pow_turn_q <= 1'b0;
       ld_upd_active_q <= 1'b0;
       ld_upd_ant_q <= 3'd0;
     end else begin
-      ld_row_wr_q <= ld_row_done;
+      ld_pow_turn_q <= ld_hram_blocked && !ld_row_done;
       if (ld_row_done) begin
         ld_upd_active_q <= 1'b1;
         ld_upd_ant_q <= 3'd0;
@@ -495,8 +502,6 @@ module bz_pc_load (
   always @(posedge clk) begin
     if (ld_row_done) begin
       ld_row_q <= ld_row_in;
-      ld_row_addr_q <= ld_beat_idx[LD_BEAT_W-1:3];
-      ld_row_pair_q <= ld_cur_pair;
       ld_row_first_q <= (ld_beat_idx[5:3] == 3'd0);
       ld_row_emit_q <= ld_complete;
     end else if (ld_upd_active_q) begin
@@ -506,21 +511,24 @@ module bz_pc_load (
 
   // H planes
   bz_pc_load_hram u_hram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .hram_wr_en    (ld_row_wr_q),
-      .hram_wr_pair  (ld_row_pair_q),
-      .hram_wr_addr  (ld_row_addr_q),
-      .hram_wr_row   (ld_row_q),
-      .pow_h_req     (pow_h_req),
-      .pow_h_pair    (pow_h_pair),
-      .pow_h_addr    (pow_h_addr),
-      .ld_h_gnt      (ld_h_gnt),
-      .ld_h_pow_rdata(ld_h_pow_rdata),
-      .ant_h_req     (ant_h_req),
-      .ant_h_pair    (ant_h_pair),
-      .ant_h_addr    (ant_h_addr),
-      .ld_h_ant_rdata(ld_h_ant_rdata)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hram_resv       (ld_resv),
+      .hram_resv_pair  (ld_slot_pair_q),
+      .hram_wr_go      (ld_row_done),
+      .hram_wr_pair    (ld_cur_pair),
+      .hram_wr_addr    (ld_beat_idx[LD_BEAT_W-1:3]),
+      .hram_wr_row     (ld_row_q),
+      .hram_pow_blocked(ld_hram_blocked),
+      .pow_h_req       (pow_h_req),
+      .pow_h_pair      (pow_h_pair),
+      .pow_h_addr      (pow_h_addr),
+      .ld_h_gnt        (ld_h_gnt),
+      .ld_h_pow_rdata  (ld_h_pow_rdata),
+      .ant_h_req       (ant_h_req),
+      .ant_h_pair      (ant_h_pair),
+      .ant_h_addr      (ant_h_addr),
+      .ld_h_ant_rdata  (ld_h_ant_rdata)
   );
 
   // Gram engine and normalization. The subcarrier's mask and alpha are

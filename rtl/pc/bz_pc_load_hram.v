@@ -1,16 +1,21 @@
 // H planes of both pairs and their three ports. Each plane is eight one-port
 // banks, bank j holding antenna 8g + j of row (k, g). The loader writes a whole
-// row at once and has the plane first, the antennas unit reads the plane in
-// use and is always granted, and the power unit reads the plane being
-// prepared when neither of the others holds it. Read words leave PC_RD_LAT
-// cycles after the request from an output register per port.
+// row at once and reserves the plane a cycle ahead, the antennas unit reads
+// the plane in use and is always granted, and the power unit reads the plane
+// being prepared when neither of the others holds it. Requests are decoded
+// into registers of each bank, because a request bit would otherwise drive
+// the pins of 40 macros, so a bank is accessed the cycle after the request
+// and its word reaches the port the cycle after that.
 module bz_pc_load_hram (
     clk,
     rst_n,
-    hram_wr_en,
+    hram_resv,
+    hram_resv_pair,
+    hram_wr_go,
     hram_wr_pair,
     hram_wr_addr,
     hram_wr_row,
+    hram_pow_blocked,
     pow_h_req,
     pow_h_pair,
     pow_h_addr,
@@ -28,10 +33,13 @@ module bz_pc_load_hram (
 
   input wire clk;
   input wire rst_n;
-  input wire hram_wr_en;
+  input wire hram_resv;
+  input wire hram_resv_pair;
+  input wire hram_wr_go;
   input wire hram_wr_pair;
   input wire [PC_HADDR_W-1:0] hram_wr_addr;
   input wire [PC_HROW_W-1:0] hram_wr_row;
+  output wire hram_pow_blocked;
   input wire pow_h_req;
   input wire pow_h_pair;
   input wire [PC_HADDR_W-1:0] pow_h_addr;
@@ -45,71 +53,87 @@ module bz_pc_load_hram (
   genvar gp;
   genvar gb;
 
-  // Power unit grant
-  wire hram_pow_wr_clash = hram_wr_en && (hram_wr_pair == pow_h_pair);
+  // Power unit grant: the loader's reservation and the antennas unit first
+  wire hram_pow_resv_clash = hram_resv && (hram_resv_pair == pow_h_pair);
   wire hram_pow_ant_clash = ant_h_req && (ant_h_pair == pow_h_pair);
 
-  assign ld_h_gnt = pow_h_req && !hram_pow_wr_clash && !hram_pow_ant_clash;
+  assign ld_h_gnt = pow_h_req && !hram_pow_resv_clash && !hram_pow_ant_clash;
+  assign hram_pow_blocked = pow_h_req && hram_pow_resv_clash;
+
+  // Read plane of each port, two cycles after its request
+  reg hram_pow_pair_q;
+  reg hram_ant_pair_q;
+  reg [PC_NGRP-1:0] hram_pow_sel_q;
+  reg [PC_NGRP-1:0] hram_ant_sel_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hram_pow_pair_q <= 1'b0;
+      hram_ant_pair_q <= 1'b0;
+      hram_pow_sel_q  <= {PC_NGRP{1'b0}};
+      hram_ant_sel_q  <= {PC_NGRP{1'b0}};
+    end else begin
+      hram_pow_pair_q <= pow_h_pair;
+      hram_ant_pair_q <= ant_h_pair;
+      hram_pow_sel_q  <= {PC_NGRP{hram_pow_pair_q}};
+      hram_ant_sel_q  <= {PC_NGRP{hram_ant_pair_q}};
+    end
+  end
 
   // Planes
   wire [PC_HROW_W-1:0] hram_rdata[0:PC_NPAIR-1];
 
   generate
     for (gp = 0; gp < PC_NPAIR; gp = gp + 1) begin : g_plane
-      wire plane_wr = hram_wr_en && (hram_wr_pair == gp);
+      wire plane_wr = hram_wr_go && (hram_wr_pair == gp);
       wire plane_ant = ant_h_req && (ant_h_pair == gp);
       wire plane_pow = ld_h_gnt && (pow_h_pair == gp);
       wire [PC_HADDR_W-1:0] plane_addr = plane_wr ? hram_wr_addr :
           plane_ant ? ant_h_addr : pow_h_addr;
 
       for (gb = 0; gb < PC_NGRP; gb = gb + 1) begin : g_bank
+        (* keep *) reg bank_en_q;
+        (* keep *) reg bank_we_q;
+        (* keep *) reg [PC_HADDR_W-1:0] bank_addr_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            bank_en_q <= 1'b0;
+            bank_we_q <= 1'b0;
+          end else begin
+            bank_en_q <= plane_wr || plane_ant || plane_pow;
+            bank_we_q <= plane_wr;
+          end
+        end
+
+        always @(posedge clk) begin
+          bank_addr_q <= plane_addr;
+        end
+
         bz_ram_sp #(
             .WIDTH (PC_HWORD_W),
             .DEPTH (HRAM_DEPTH),
             .ADDR_W(PC_HADDR_W)
         ) u_bank (
             .clk      (clk),
-            .ram_en   (plane_wr || plane_ant || plane_pow),
-            .ram_we   (plane_wr),
-            .ram_addr (plane_addr),
+            .ram_en   (bank_en_q),
+            .ram_we   (bank_we_q),
+            .ram_addr (bank_addr_q),
             .ram_wdata(hram_wr_row[gb*PC_HWORD_W+:PC_HWORD_W]),
             .ram_rdata(hram_rdata[gp][gb*PC_HWORD_W+:PC_HWORD_W])
         );
       end
     end
+
+    // Port words, bank by bank
+    for (gb = 0; gb < PC_NGRP; gb = gb + 1) begin : g_port
+      always @(*) begin
+        ld_h_pow_rdata[gb*PC_HWORD_W+:PC_HWORD_W] = hram_pow_sel_q[gb] ?
+            hram_rdata[1][gb*PC_HWORD_W+:PC_HWORD_W] : hram_rdata[0][gb*PC_HWORD_W+:PC_HWORD_W];
+        ld_h_ant_rdata[gb*PC_HWORD_W+:PC_HWORD_W] = hram_ant_sel_q[gb] ?
+            hram_rdata[1][gb*PC_HWORD_W+:PC_HWORD_W] : hram_rdata[0][gb*PC_HWORD_W+:PC_HWORD_W];
+      end
+    end
   endgenerate
-
-  // Read plane of each port, one cycle after its request
-  reg hram_pow_rd_q;
-  reg hram_pow_pair_q;
-  reg hram_ant_rd_q;
-  reg hram_ant_pair_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hram_pow_rd_q   <= 1'b0;
-      hram_pow_pair_q <= 1'b0;
-      hram_ant_rd_q   <= 1'b0;
-      hram_ant_pair_q <= 1'b0;
-    end else begin
-      hram_pow_rd_q <= ld_h_gnt;
-      hram_ant_rd_q <= ant_h_req;
-      if (ld_h_gnt) begin
-        hram_pow_pair_q <= pow_h_pair;
-      end
-      if (ant_h_req) begin
-        hram_ant_pair_q <= ant_h_pair;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hram_pow_rd_q) begin
-      ld_h_pow_rdata <= hram_rdata[hram_pow_pair_q];
-    end
-    if (hram_ant_rd_q) begin
-      ld_h_ant_rdata <= hram_rdata[hram_ant_pair_q];
-    end
-  end
 
 endmodule

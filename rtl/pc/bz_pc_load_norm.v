@@ -194,7 +194,7 @@ module bz_pc_load_norm (
 
   always @(*) begin
     for (idx = 0; idx < NORM_NVAL; idx = idx + 1) begin
-      norm_inc_s4[idx] = norm_half_s4[idx] + 1'sb1;
+      norm_inc_s4[idx] = norm_half_s4[idx] + $signed({{(NORM_SH_W - 1) {1'b0}}, 1'b1});
       norm_rnd_s4[idx] = norm_inc_s4[idx][NORM_SH_W-1:1];
     end
 
