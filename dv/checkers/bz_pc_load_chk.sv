@@ -47,9 +47,7 @@ module bz_pc_load_chk (
     gram_out_valid,
     norm_busy,
     ledger_wr,
-    ledger_prep,
     ledger_use,
-    prep_owned,
     use_owned,
     resv
 );
@@ -105,9 +103,7 @@ module bz_pc_load_chk (
   input logic gram_out_valid;
   input logic norm_busy;
   input logic [4:0] ledger_wr;
-  input logic [4:0] ledger_prep;
   input logic [4:0] ledger_use;
-  input logic prep_owned;
   input logic use_owned;
   input logic resv;
 
@@ -123,6 +119,7 @@ module bz_pc_load_chk (
   logic [6:0] complete_gap_q;
   logic complete_any_q;
   logic [7:0] pair_work_q[PC_NPAIR];
+  logic [PC_NPAIR-1:0] pair_closed_q;
   logic c_xfer;
   logic [PC_TAG_W-1:0] c_tag;
 
@@ -143,6 +140,7 @@ module bz_pc_load_chk (
       complete_gap_q <= '0;
       complete_any_q <= 1'b0;
       for (int p = 0; p < PC_NPAIR; p++) pair_work_q[p] <= '0;
+      pair_closed_q <= '0;
     end else begin
       if (ld_desc_take) take_tag_q <= take_tag_q + 1'b1;
       if (ld_slot_valid && sym_slot_ready) rec_tag_q <= rec_tag_q + 1'b1;
@@ -163,11 +161,22 @@ module bz_pc_load_chk (
       end else if (complete_gap_q != 7'd127) begin
         complete_gap_q <= complete_gap_q + 1'b1;
       end
+      // A pair's slot is closed to the inverse by its last token or the abort
+      // of its erase, and only then may the power unit end it
+      for (int p = 0; p < PC_NPAIR; p++) begin
+        if (pow_prep_done[p]) begin
+          pair_closed_q[p] <= 1'b0;
+        end else if (c_xfer && ld_c_tok[PC_TOK_PAIR_BIT] == p &&
+                     (ld_c_tok[PC_TOK_LAST_BIT] ||
+                      (ld_c_tok[PC_TOK_ABORT_BIT] && !ld_c_tok[PC_TOK_FIRST_BIT]))) begin
+          pair_closed_q[p] <= 1'b1;
+        end
+      end
       for (int p = 0; p < PC_NPAIR; p++) begin
         pair_work_q[p] <= pair_work_q[p] +
-            8'(tok_push && !(tok_push_tok[PC_TOK_ABORT_BIT] && tok_push_tok[PC_TOK_LAST_BIT]) &&
+            8'(tok_push && !(tok_push_tok[PC_TOK_ABORT_BIT] && tok_push_tok[PC_TOK_FIRST_BIT]) &&
                tok_push_tok[PC_TOK_PAIR_BIT] == p) -
-            8'(c_xfer && !(ld_c_tok[PC_TOK_ABORT_BIT] && ld_c_tok[PC_TOK_LAST_BIT]) &&
+            8'(c_xfer && !(ld_c_tok[PC_TOK_ABORT_BIT] && ld_c_tok[PC_TOK_FIRST_BIT]) &&
                ld_c_tok[PC_TOK_PAIR_BIT] == p);
       end
     end
@@ -312,9 +321,9 @@ module bz_pc_load_chk (
   a_use_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ant_use_done));
 
-  a_prep_pending :
+  a_prep_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pow_prep_done != '0 |-> ledger_wr != ledger_prep);
+      pow_prep_done != '0 |-> (pair_closed_q & pow_prep_done) != '0);
 
   a_use_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -322,7 +331,7 @@ module bz_pc_load_chk (
 
   a_prep_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pow_prep_done != '0 && prep_owned |-> (prep_busy & pow_prep_done) != '0);
+      pow_prep_done != '0 |-> (prep_busy & pow_prep_done) != '0);
 
   a_use_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -331,7 +340,7 @@ module bz_pc_load_chk (
   for (genvar gp = 0; gp < PC_NPAIR; gp++) begin : g_pair
     a_release_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pow_prep_done[gp] && prep_owned |-> pair_work_q[gp] == '0);
+        pow_prep_done[gp] |-> pair_work_q[gp] == '0);
   end
 
 endmodule
@@ -383,9 +392,7 @@ bind bz_pc_load bz_pc_load_chk u_bz_pc_load_chk (
     .gram_out_valid(ld_gram_out_valid),
     .norm_busy(ld_norm_busy),
     .ledger_wr(ld_led_wr_q),
-    .ledger_prep(ld_led_prep_q),
     .ledger_use(ld_led_use_q),
-    .prep_owned(ld_prep_owned),
     .use_owned(ld_use_owned),
     .resv(ld_resv)
 );

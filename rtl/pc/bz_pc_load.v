@@ -141,7 +141,6 @@ module bz_pc_load (
   reg [PC_TAG_W-1:0] ld_tag_q;
   reg [PC_TAG_W-1:0] ld_skip_tag_q;
   reg [LD_BEAT_W-1:0] ld_beat_q;
-  reg ld_sent_q;
 
   // Slot being loaded
   reg [PC_TAG_W-1:0] ld_slot_tag_q;
@@ -219,7 +218,6 @@ module bz_pc_load (
   wire [PC_MASK_W-1:0] ld_cur_mask = ld_in_head ? ld_desc_mask : ld_slot_mask_q;
   wire [PC_ALPHA_W-1:0] ld_cur_alpha = ld_in_head ? ld_desc_alpha : ld_slot_alpha_q;
   wire ld_cur_pair = ld_in_head ? ld_free_pair : ld_slot_pair_q;
-  wire ld_cur_sent = !ld_in_head && ld_sent_q;
   reg [LD_BEAT_W-1:0] ld_desc_last;
 
   always @(*) begin
@@ -238,7 +236,7 @@ module bz_pc_load (
   wire ld_loaded = ld_load_beat && s_chn_tlast && ld_at_last;
   wire ld_erase = ld_load_beat && (s_chn_tlast != ld_at_last);
   wire ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
-  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued && ld_free_any;
+  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
@@ -289,7 +287,6 @@ module bz_pc_load (
       ld_tag_q <= {PC_TAG_W{1'b0}};
       ld_skip_tag_q <= {PC_TAG_W{1'b0}};
       ld_beat_q <= {LD_BEAT_W{1'b0}};
-      ld_sent_q <= 1'b0;
       ld_chn_err <= 1'b0;
     end else begin
       ld_state_q <= ld_state_d;
@@ -302,11 +299,6 @@ module bz_pc_load (
       end
       if (ld_load_beat) begin
         ld_beat_q <= ld_beat_idx + 1'b1;
-      end
-      if (ld_take_head) begin
-        ld_sent_q <= ld_complete;
-      end else if (ld_complete) begin
-        ld_sent_q <= 1'b1;
       end
     end
   end
@@ -349,36 +341,28 @@ module bz_pc_load (
     end
   end
 
-  // Ledger of ended slots in order, telling which own a pair. The power and
-  // symbols units end every slot in order, a skipped one too, but a skipped
+  // Ledger of ended slots in order, telling which own a pair. The symbols
+  // unit releases every slot in order, a skipped one too, but a skipped
   // slot's release names a pair it never had, so its pulse is dropped here.
+  // The power unit ends only slots that own a pair.
   reg [LD_LEDGER_DEPTH-1:0] ld_ledger_q;
   reg [LD_LEDGER_AW:0] ld_led_wr_q;
-  reg [LD_LEDGER_AW:0] ld_led_prep_q;
   reg [LD_LEDGER_AW:0] ld_led_use_q;
-  wire ld_prep_pulse = |pow_prep_done;
   wire ld_use_pulse = |ant_use_done;
-  wire ld_prep_owned = ld_ledger_q[ld_led_prep_q[LD_LEDGER_AW-1:0]];
   wire ld_use_owned = ld_ledger_q[ld_led_use_q[LD_LEDGER_AW-1:0]];
-  wire [LD_LEDGER_AW:0] ld_led_prep_fill = ld_led_wr_q - ld_led_prep_q;
   wire [LD_LEDGER_AW:0] ld_led_use_fill = ld_led_wr_q - ld_led_use_q;
 
-  assign ld_ledger_room = (ld_led_prep_fill != LD_LEDGER_FULL) &&
-      (ld_led_use_fill != LD_LEDGER_FULL);
-  assign ld_prep_clr = pow_prep_done & {PC_NPAIR{ld_prep_owned}};
+  assign ld_ledger_room = (ld_led_use_fill != LD_LEDGER_FULL);
+  assign ld_prep_clr = pow_prep_done;
   assign ld_use_clr = ant_use_done & {PC_NPAIR{ld_use_owned}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_led_wr_q   <= {(LD_LEDGER_AW + 1) {1'b0}};
-      ld_led_prep_q <= {(LD_LEDGER_AW + 1) {1'b0}};
-      ld_led_use_q  <= {(LD_LEDGER_AW + 1) {1'b0}};
+      ld_led_wr_q  <= {(LD_LEDGER_AW + 1) {1'b0}};
+      ld_led_use_q <= {(LD_LEDGER_AW + 1) {1'b0}};
     end else begin
       if (ld_slot_end) begin
         ld_led_wr_q <= ld_led_wr_q + 1'b1;
-      end
-      if (ld_prep_pulse) begin
-        ld_led_prep_q <= ld_led_prep_q + 1'b1;
       end
       if (ld_use_pulse) begin
         ld_led_use_q <= ld_led_use_q + 1'b1;
@@ -393,8 +377,8 @@ module bz_pc_load (
   end
 
   // Tokens to the inverse, in slot order. A subcarrier's token is queued when
-  // its last beat arrives, and its Gram word joins it from the pipeline. A
-  // skipped slot's abort token has last set as well, to tell it has no pair.
+  // its last beat arrives, and its Gram word joins it from the pipeline. An
+  // abort token has first set only for a skipped slot, which has no pair.
   reg [PC_TOK_W-1:0] ld_tok;
   reg [PC_MASK_W-1:0] ld_tok_mask;
   wire ld_tok_push = ld_complete || ld_erase || ld_skip_one;
@@ -406,7 +390,6 @@ module bz_pc_load (
       ld_tok[PC_TOK_NCODE_LSB+:PC_NCODE_W] = ld_desc_ncode;
       ld_tok[PC_TOK_PAIR_BIT] = ld_free_pair;
       ld_tok[PC_TOK_FIRST_BIT] = 1'b1;
-      ld_tok[PC_TOK_LAST_BIT] = 1'b1;
       ld_tok[PC_TOK_ABORT_BIT] = 1'b1;
       ld_tok_mask = ld_desc_mask;
     end else begin
@@ -414,7 +397,7 @@ module bz_pc_load (
       ld_tok[PC_TOK_TAG_LSB+:PC_TAG_W] = ld_cur_tag;
       ld_tok[PC_TOK_NCODE_LSB+:PC_NCODE_W] = ld_cur_ncode;
       ld_tok[PC_TOK_PAIR_BIT] = ld_cur_pair;
-      ld_tok[PC_TOK_FIRST_BIT] = ld_erase ? !ld_cur_sent : (ld_cur_k == {LD_K_W{1'b0}});
+      ld_tok[PC_TOK_FIRST_BIT] = !ld_erase && (ld_cur_k == {LD_K_W{1'b0}});
       ld_tok[PC_TOK_LAST_BIT] = ld_loaded;
       ld_tok[PC_TOK_ABORT_BIT] = ld_erase;
       ld_tok_mask = ld_cur_mask;

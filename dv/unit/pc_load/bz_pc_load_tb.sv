@@ -327,8 +327,10 @@ module bz_pc_load_tb;
               end
             end
           end
+          // A skipped slot's abort ends it without a release
           if (got_abort || got_last) begin
-            pow_jobs.push_back('{1, tok_slot, got_pair, 0, $urandom_range(0, release_delay)});
+            pow_jobs.push_back('{(got_abort && got_first) ? 2 : 1, tok_slot, got_pair, 0,
+                                 $urandom_range(0, release_delay)});
             tok_slot <= tok_slot + 1;
           end
         end
@@ -384,7 +386,7 @@ module bz_pc_load_tb;
           pow_pending_slot <= job.slot;
         end else begin
           pow_h_req <= 1'b0;
-          pow_prep_done[job.pair] <= 1'b1;
+          pow_prep_done[job.pair] <= (job.kind == 1);
           prep_slots <= prep_slots + 1;
           pow_wait <= job.delay;
         end

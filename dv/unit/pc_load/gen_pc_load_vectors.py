@@ -114,13 +114,11 @@ def add_erased(w, rng, n, length, last_at):
     w.desc(n, blocks, mask, alpha)
     pkt = w.packet(w.tag, beats, last_at)
     erase_beat = min(last_at, 64 * n - 1)
-    sent = 0
     for k in range(n):
         if 64 * k + 63 < erase_beat:
             w.token(0, 0, 1 if k == 0 else 0, NCODES[n], w.tag, k, mask)
             w.words.append(c_word(g, k))
-            sent += 1
-    w.token(1, 0, 1 if sent == 0 else 0, NCODES[n], w.tag, erase_beat // 64, mask)
+    w.token(1, 0, 0, NCODES[n], w.tag, erase_beat // 64, mask)
     w.record(1, mask, blocks, NCODES[n], w.tag, 1, pkt)
     w.errors += 1
     w.tag = (w.tag + 1) % TAGS
@@ -130,7 +128,7 @@ def add_skipped(w, rng, n):
     mask = int(rng.integers(0, 256))
     blocks = int(rng.integers(1, 15))
     w.desc(n, blocks, mask, int(rng.integers(0, 1 << 24)))
-    w.token(1, 1, 1, NCODES[n], w.tag, 0, mask)
+    w.token(1, 0, 1, NCODES[n], w.tag, 0, mask)
     w.record(1, mask, blocks, NCODES[n], w.tag, 2, -1)
     w.tag = (w.tag + 1) % TAGS
 
