@@ -1,6 +1,9 @@
 rtl/pc/bz_pc_rsqrt_table.v
 rtl/pc/bz_pc_ctrl.v
 rtl/pc/bz_pc_load.v
+rtl/pc/bz_pc_inv_ucode.v
+rtl/pc/bz_pc_inv_front.v
+rtl/pc/bz_pc_inv_eng.v
 rtl/pc/bz_pc_inv.v
 rtl/pc/bz_pc_pow.v
 rtl/pc/bz_pc_sym.v
