@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+rtl/common
++incdir+rtl/pc
+-f rtl/common/files.f
+rtl/pc/bz_pc_inv_ucode.v
+rtl/pc/bz_pc_inv_front.v
+rtl/pc/bz_pc_inv_eng.v
+rtl/pc/bz_pc_inv.v
+dv/unit/pc_inv/bz_pc_inv_tb.sv
