@@ -86,6 +86,37 @@ def make_slot(rng, ncode, spread_db=0.0, user_db=None, mask=0xFF, snr_db=30.0, z
     return desc, slot, limits
 
 
+class Synthetic:
+    """A slot whose A words are drawn at random over the whole 18-bit range,
+    so that the sat of w18 acts; the power pass and beta come from the
+    model's step functions."""
+
+    def __init__(self, rng, ncode):
+        n = F.SIZES[ncode]
+        self.desc = F.Desc(ncode=ncode)
+        h_re = rng.integers(-2048, 2048, (n, F.NANT, F.NUSR))
+        h_im = rng.integers(-2048, 2048, (n, F.NANT, F.NUSR))
+        up_re = rng.integers(-(1 << 17), 1 << 17, (n, F.NUSR, F.NUSR))
+        up_im = rng.integers(-(1 << 17), 1 << 17, (n, F.NUSR, F.NUSR))
+        am_re = np.triu(up_re, 1)
+        am_im = np.triu(up_im, 1)
+        am_re = am_re + np.transpose(am_re, (0, 2, 1))
+        am_im = am_im - np.transpose(am_im, (0, 2, 1))
+        for u in range(F.NUSR):
+            am_re[:, u, u] = rng.integers(0, 1 << 17, n)
+        ea = rng.integers(-15, 50, n)
+        self.h_re, self.h_im = h_re, h_im
+        self.inv = dict(am_re=am_re, am_im=am_im, ea=ea)
+        self.limits = [int(x) for x in rng.integers(1, 1 << 16, F.NANT)]
+        self.pw, self.t = arith.row_powers(h_re, h_im, am_re, am_im, ea)
+        self.acc, self.r = arith.accumulate(self.pw, self.t)
+        self.beta = arith.beta_step(self.acc, self.r, self.limits, self.desc.nlog)
+
+    def power_bound_holds(self):
+        return all(arith.beta_passes(self.beta["bm"], self.beta["be"], self.acc[a], self.limits[a], self.r,
+                                     self.desc.nlog) for a in range(F.NANT))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -104,6 +135,8 @@ def main():
         plan.append(dict(kind=LOADED, ncode=1, spread_db=20.0))
         plan.append(dict(kind=LOADED, ncode=0, zero=True))
         plan.append(dict(kind=LOADED, ncode=0, tie=(3, 13)))
+        plan.append(dict(kind=LOADED, ncode=0, tie=(2, 10)))
+        plan.append(dict(kind=LOADED, ncode=0, synthetic=True))
         plan.append(dict(kind=ERASED, ncode=0, sent=0))
         plan.append(dict(kind=LOADED, ncode=0, snr_db=0.0, limits_top=60000))
         plan.append(dict(kind=LOADED, ncode=0, snr_db=30.0, limits_top=3))
@@ -128,7 +161,11 @@ def main():
             acc = [0] * 64
             r = 0
         else:
-            desc, slot, limits = make_slot(rng, **entry)
+            if entry.pop("synthetic", False):
+                slot = Synthetic(rng, ncode)
+                limits = slot.limits
+            else:
+                desc, slot, limits = make_slot(rng, **entry)
             nsub = n if kind == LOADED else sent
             for k in range(nsub):
                 words.append(a_word(slot.inv["am_re"][k], slot.inv["am_im"][k], slot.inv["ea"][k]))

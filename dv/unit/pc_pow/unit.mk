@@ -10,8 +10,9 @@ PC_POW_RTL := dv/unit/pc_pow/rtl.f
 test: test-pc-pow
 lint: lint-pc-pow
 
-# Mixed slots (masked users, an erased and a skipped slot, all-zero power, a
-# tie, extreme limits, a step-down) with back-to-back tokens, then with
+# Mixed slots (masked users, erased and skipped slots, all-zero power, ties
+# within a lane and across lanes, extreme limits, a step-down, A words over
+# the whole range so that w18 saturates) with back-to-back tokens, then with
 # random gaps, and two N = 256 slots from a random state
 test-pc-pow:
 	mkdir -p $(PC_POW_TEST_DIR)
