@@ -8,6 +8,12 @@ rtl/pc/bz_pc_inv_ucode.v
 rtl/pc/bz_pc_inv_front.v
 rtl/pc/bz_pc_inv_eng.v
 rtl/pc/bz_pc_inv.v
+rtl/pc/bz_pc_pow_pass.v
+rtl/pc/bz_pc_pow_acc.v
+rtl/pc/bz_pc_pow_cmp.v
+rtl/pc/bz_pc_pow_rsqrt.v
+rtl/pc/bz_pc_pow_check.v
+rtl/pc/bz_pc_pow_beta.v
 rtl/pc/bz_pc_pow.v
 rtl/pc/bz_pc_sym.v
 rtl/pc/bz_pc_ant.v
