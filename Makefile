@@ -48,6 +48,7 @@ include dv/unit/solver/unit.mk
 include dv/unit/scal/unit.mk
 include dv/unit/xform/unit.mk
 include dv/unit/ce_fft/unit.mk
+include dv/unit/pc_sym/unit.mk
 include dv/tb/tb.mk
 include dv/ce_tb/tb.mk
 include dv/ce_tb/perf.mk

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+rtl/common
++incdir+rtl/pc
+rtl/common/bz_fifo.v
+rtl/common/bz_mul.v
+rtl/common/bz_cmul.v
+rtl/pc/bz_pc_sym_dp.v
+rtl/pc/bz_pc_sym.v
+rtl/pc/bz_pc_ant.v
+dv/unit/pc_sym/bz_pc_sym_tb.sv
