@@ -55,7 +55,7 @@ module bz_pc_ant (
   localparam integer ANT_OUT_DEPTH = 16;
   localparam integer ANT_OUT_ADDR_W = 4;
   localparam integer ANT_CNT_W = ANT_OUT_ADDR_W + 1;
-  localparam integer ANT_OUT_W = PC_AXIS_W + PC_ANT_TUSER_W + 1;
+  localparam integer ANT_OUT_CTL_W = PC_ANT_TUSER_W + 1;
 
   // Beat control along the pipeline: {sh, block, tag, erased, last, first,
   // zero}
@@ -158,7 +158,8 @@ module bz_pc_ant (
   wire signed [ANT_PROD_W-1:0] ant_ir[0:PC_NGRP*PC_NUSR-1];
   wire [PC_AXIS_W-1:0] ant_x;
   wire [ANT_NPART-1:0] ant_sat;
-  wire [ANT_OUT_W-1:0] ant_out_word;
+  wire [ANT_OUT_CTL_W-1:0] ant_out_ctl_in;
+  wire [ANT_OUT_CTL_W-1:0] ant_out_ctl_word;
   reg [ANT_SAT_W-1:0] ant_sat_sum;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -167,9 +168,13 @@ module bz_pc_ant (
   // verilator lint_on UNUSEDSIGNAL
 
   // verilator lint_off UNUSEDSIGNAL
-  // The credit counter stands in for the FIFO's level and ready
+  // The credit counter stands in for the FIFOs' levels and readies, and the
+  // two FIFOs move together
   wire [ANT_OUT_ADDR_W:0] ant_out_level;
+  wire [ANT_OUT_ADDR_W:0] ant_ctl_level;
   wire ant_out_ready;
+  wire ant_ctl_ready;
+  wire ant_ctl_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar ga;
@@ -371,31 +376,48 @@ module bz_pc_ant (
     end
   end
 
-  // Output FIFO, TUSER {erased, tag, block}
+  // Output FIFO, TUSER {erased, tag, block}. Data and control are held
+  // apart to keep each array within the size synthesis maps to flops.
+  assign ant_out_ctl_in = {
+    ant_out_ctl[ANT_B_LAST_BIT],
+    ant_out_ctl[ANT_B_ERASED_BIT],
+    ant_out_ctl[ANT_B_TAG_LSB+:PC_TAG_W],
+    ant_out_ctl[ANT_B_BLK_LSB+:PC_BLK_W]
+  };
+
   bz_fifo #(
-      .WIDTH (ANT_OUT_W),
+      .WIDTH (PC_AXIS_W),
       .DEPTH (ANT_OUT_DEPTH),
       .ADDR_W(ANT_OUT_ADDR_W)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(ant_bv_q[ANT_LAT-1]),
-      .fifo_in_ready(ant_out_ready),
-      .fifo_in_data({
-        ant_out_ctl[ANT_B_LAST_BIT],
-        ant_out_ctl[ANT_B_ERASED_BIT],
-        ant_out_ctl[ANT_B_TAG_LSB+:PC_TAG_W],
-        ant_out_ctl[ANT_B_BLK_LSB+:PC_BLK_W],
-        ant_x
-      }),
+  ) u_out_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (ant_bv_q[ANT_LAT-1]),
+      .fifo_in_ready (ant_out_ready),
+      .fifo_in_data  (ant_x),
       .fifo_out_valid(m_ant_tvalid),
       .fifo_out_ready(m_ant_tready),
-      .fifo_out_data(ant_out_word),
-      .fifo_level(ant_out_level)
+      .fifo_out_data (m_ant_tdata),
+      .fifo_level    (ant_out_level)
   );
 
-  assign m_ant_tdata = ant_out_word[PC_AXIS_W-1:0];
-  assign m_ant_tuser = ant_out_word[PC_AXIS_W+:PC_ANT_TUSER_W];
-  assign m_ant_tlast = ant_out_word[ANT_OUT_W-1];
+  bz_fifo #(
+      .WIDTH (ANT_OUT_CTL_W),
+      .DEPTH (ANT_OUT_DEPTH),
+      .ADDR_W(ANT_OUT_ADDR_W)
+  ) u_out_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (ant_bv_q[ANT_LAT-1]),
+      .fifo_in_ready (ant_ctl_ready),
+      .fifo_in_data  (ant_out_ctl_in),
+      .fifo_out_valid(ant_ctl_valid),
+      .fifo_out_ready(m_ant_tready),
+      .fifo_out_data (ant_out_ctl_word),
+      .fifo_level    (ant_ctl_level)
+  );
+
+  assign m_ant_tuser = ant_out_ctl_word[PC_ANT_TUSER_W-1:0];
+  assign m_ant_tlast = ant_out_ctl_word[ANT_OUT_CTL_W-1];
 
 endmodule

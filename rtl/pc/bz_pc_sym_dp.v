@@ -101,6 +101,10 @@ module bz_pc_sym_dp (
   wire signed [DP_PROD_W-1:0] dp_ii[0:PC_NUSR-1];
   wire signed [DP_PROD_W-1:0] dp_ri[0:PC_NUSR-1];
   wire signed [DP_PROD_W-1:0] dp_ir[0:PC_NUSR-1];
+  wire signed [DP_S1_W-1:0] dp_re_upper[0:PC_NUSR-1];
+  wire signed [DP_S1_W-1:0] dp_im_upper[0:PC_NUSR-1];
+  wire signed [DP_S1_W-1:0] dp_re_lower[0:PC_NUSR-1];
+  wire signed [DP_S1_W-1:0] dp_im_lower[0:PC_NUSR-1];
   wire signed [PC_EA_W-1:0] dp_ea = dp_zero ? {PC_EA_W{1'b0}} : inv_a_sym_rdata[PC_A_EA_LSB+:PC_EA_W];
   wire signed [PC_BE_W-1:0] dp_be_s = dp_be;
   wire [DP_V_W-1:0] dp_abs_re;
@@ -220,6 +224,11 @@ module bz_pc_sym_dp (
           .cmul_ri(dp_ri[gu]),
           .cmul_ir(dp_ir[gu])
       );
+
+      assign dp_re_upper[gu] = dp_rr[gu] - dp_ii[gu];
+      assign dp_im_upper[gu] = dp_ri[gu] + dp_ir[gu];
+      assign dp_re_lower[gu] = dp_rr[gu] + dp_ii[gu];
+      assign dp_im_lower[gu] = dp_ri[gu] - dp_ir[gu];
     end
   endgenerate
 
@@ -230,14 +239,11 @@ module bz_pc_sym_dp (
     end
     dp_conj_s2 <= dp_conj_s1;
 
+    // Both sums are formed and the row's conjugation picks one, which keeps
+    // the select's fan-out off the carry chains
     for (i = 0; i < PC_NUSR; i = i + 1) begin
-      if (dp_conj_s2[i]) begin
-        dp_s1_q[2*i]   <= dp_rr[i] + dp_ii[i];
-        dp_s1_q[2*i+1] <= dp_ri[i] - dp_ir[i];
-      end else begin
-        dp_s1_q[2*i]   <= dp_rr[i] - dp_ii[i];
-        dp_s1_q[2*i+1] <= dp_ri[i] + dp_ir[i];
-      end
+      dp_s1_q[2*i]   <= dp_conj_s2[i] ? dp_re_lower[i] : dp_re_upper[i];
+      dp_s1_q[2*i+1] <= dp_conj_s2[i] ? dp_im_lower[i] : dp_im_upper[i];
     end
 
     // Pairs of users, real and imaginary parts apart
