@@ -23,6 +23,7 @@ module bz_pc_sym_dp (
   localparam integer DP_SB_W = PC_U_W;
   localparam integer DP_PROD_W = 2 * PC_AM_W;
   localparam integer DP_S1_W = DP_PROD_W + 1;
+  localparam integer DP_HALF_W = DP_PROD_W >> 1;
   localparam integer DP_S2_W = DP_PROD_W + 2;
   localparam integer DP_S3_W = DP_PROD_W + 3;
   localparam integer DP_V_W = DP_PROD_W + 4;
@@ -80,7 +81,12 @@ module bz_pc_sym_dp (
   reg signed [DP_FB_W-1:0] dp_fbase_mid;
   reg signed [DP_FB_W-1:0] dp_fbase_hold;
   reg [PC_NUSR-1:0] dp_conj_s1;
-  reg [PC_NUSR-1:0] dp_conj_s2;
+
+  // Subtract selects, one per half of each sum to keep their fan-out low
+  (* keep *) reg [PC_NUSR-1:0] dp_neg_re_lo_s2;
+  (* keep *) reg [PC_NUSR-1:0] dp_neg_re_hi_s2;
+  (* keep *) reg [PC_NUSR-1:0] dp_neg_im_lo_s2;
+  (* keep *) reg [PC_NUSR-1:0] dp_neg_im_hi_s2;
 
   // Row sums
   reg signed [DP_S1_W-1:0] dp_s1_q[0:2*PC_NUSR-1];
@@ -101,10 +107,8 @@ module bz_pc_sym_dp (
   wire signed [DP_PROD_W-1:0] dp_ii[0:PC_NUSR-1];
   wire signed [DP_PROD_W-1:0] dp_ri[0:PC_NUSR-1];
   wire signed [DP_PROD_W-1:0] dp_ir[0:PC_NUSR-1];
-  wire signed [DP_S1_W-1:0] dp_re_upper[0:PC_NUSR-1];
-  wire signed [DP_S1_W-1:0] dp_im_upper[0:PC_NUSR-1];
-  wire signed [DP_S1_W-1:0] dp_re_lower[0:PC_NUSR-1];
-  wire signed [DP_S1_W-1:0] dp_im_lower[0:PC_NUSR-1];
+  wire [DP_S1_W-1:0] dp_re_sum[0:PC_NUSR-1];
+  wire [DP_S1_W-1:0] dp_im_sum[0:PC_NUSR-1];
   wire signed [PC_EA_W-1:0] dp_ea = dp_zero ? {PC_EA_W{1'b0}} : inv_a_sym_rdata[PC_A_EA_LSB+:PC_EA_W];
   wire signed [PC_BE_W-1:0] dp_be_s = dp_be;
   wire [DP_V_W-1:0] dp_abs_re;
@@ -225,10 +229,15 @@ module bz_pc_sym_dp (
           .cmul_ir(dp_ir[gu])
       );
 
-      assign dp_re_upper[gu] = dp_rr[gu] - dp_ii[gu];
-      assign dp_im_upper[gu] = dp_ri[gu] + dp_ir[gu];
-      assign dp_re_lower[gu] = dp_rr[gu] + dp_ii[gu];
-      assign dp_im_lower[gu] = dp_ri[gu] - dp_ir[gu];
+      // Above the diagonal Am sb, below it conj(Am) sb, as x + (y ^ n) + n
+      assign dp_re_sum[gu] = {dp_rr[gu][DP_PROD_W-1], dp_rr[gu]} +
+          ({dp_ii[gu][DP_PROD_W-1], dp_ii[gu]} ^
+           {{(DP_S1_W - DP_HALF_W) {dp_neg_re_hi_s2[gu]}}, {DP_HALF_W{dp_neg_re_lo_s2[gu]}}}) +
+          {{(DP_S1_W - 1) {1'b0}}, dp_neg_re_lo_s2[gu]};
+      assign dp_im_sum[gu] = {dp_ri[gu][DP_PROD_W-1], dp_ri[gu]} +
+          ({dp_ir[gu][DP_PROD_W-1], dp_ir[gu]} ^
+           {{(DP_S1_W - DP_HALF_W) {dp_neg_im_hi_s2[gu]}}, {DP_HALF_W{dp_neg_im_lo_s2[gu]}}}) +
+          {{(DP_S1_W - 1) {1'b0}}, dp_neg_im_lo_s2[gu]};
     end
   endgenerate
 
@@ -237,13 +246,14 @@ module bz_pc_sym_dp (
     for (i = 0; i < PC_NUSR; i = i + 1) begin
       dp_conj_s1[i] <= dp_row_q > i[DP_ROW_W-1:0];
     end
-    dp_conj_s2 <= dp_conj_s1;
+    dp_neg_re_lo_s2 <= ~dp_conj_s1;
+    dp_neg_re_hi_s2 <= ~dp_conj_s1;
+    dp_neg_im_lo_s2 <= dp_conj_s1;
+    dp_neg_im_hi_s2 <= dp_conj_s1;
 
-    // Both sums are formed and the row's conjugation picks one, which keeps
-    // the select's fan-out off the carry chains
     for (i = 0; i < PC_NUSR; i = i + 1) begin
-      dp_s1_q[2*i]   <= dp_conj_s2[i] ? dp_re_lower[i] : dp_re_upper[i];
-      dp_s1_q[2*i+1] <= dp_conj_s2[i] ? dp_im_lower[i] : dp_im_upper[i];
+      dp_s1_q[2*i]   <= dp_re_sum[i];
+      dp_s1_q[2*i+1] <= dp_im_sum[i];
     end
 
     // Pairs of users, real and imaginary parts apart

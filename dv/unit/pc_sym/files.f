@@ -7,4 +7,6 @@ rtl/common/bz_cmul.v
 rtl/pc/bz_pc_sym_dp.v
 rtl/pc/bz_pc_sym.v
 rtl/pc/bz_pc_ant.v
+dv/checkers/bz_pc_sym_chk.sv
+dv/checkers/bz_pc_ant_chk.sv
 dv/unit/pc_sym/bz_pc_sym_tb.sv
