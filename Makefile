@@ -11,12 +11,12 @@ SLANG ?= slang
 
 BUILDS := central distributed
 
-.PHONY: all lint test elab clean lint-estimator elab-estimator
+.PHONY: all lint test elab clean lint-estimator elab-estimator lint-precoder elab-precoder
 
 all: lint test elab
 
 # Lint: Verilator and slang on each shipped build and the estimator
-lint: $(addprefix lint-,$(BUILDS)) lint-estimator
+lint: $(addprefix lint-,$(BUILDS)) lint-estimator lint-precoder
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/$*.f --top-module bz_$*_top
@@ -24,7 +24,7 @@ lint-%:
 
 # Elaboration: the synthesis reader refuses latches, loops, undriven and
 # multiply driven nets
-elab: $(addprefix elab-,$(BUILDS)) elab-estimator
+elab: $(addprefix elab-,$(BUILDS)) elab-estimator elab-precoder
 
 elab-%:
 	$(SYNTH_LINT) --top bz_$*_top -f rtl/$*.f
@@ -36,6 +36,14 @@ lint-estimator:
 
 elab-estimator:
 	$(SYNTH_LINT) --top bz_ce_top -f rtl/estimator.f
+
+# The downlink precoder, a block of its own with top bz_pc_top
+lint-precoder:
+	$(VERILATOR) --lint-only -Wall -f rtl/precoder.f --top-module bz_pc_top
+	$(SLANG) -q -f rtl/precoder.f --top bz_pc_top
+
+elab-precoder:
+	$(SYNTH_LINT) --top bz_pc_top -f rtl/precoder.f
 
 # Self-checking tests: model, unit testbenches, top level
 TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain
@@ -58,6 +66,7 @@ include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/formal/ce_formal.mk
+include dv/formal/pc_formal.mk
 include dv/cov/cov.mk
 include dv/cov/ce_cov.mk
 
@@ -83,8 +92,8 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 test-ce-quick:
 	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)" CE_FAIL_FAST=1
 
-# The estimator's proofs run with the detector's
-formal: formal-ce
+# The estimator's and the precoder's proofs run with the detector's
+formal: formal-ce formal-pc
 
 # Mutants: deliberate one-line test bugs, each applied to a copy of the tree
 MUTANT_UNITS ?= ctrl chan mf seq solver xform demap comb

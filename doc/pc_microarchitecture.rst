@@ -31,7 +31,10 @@ subcarrier token ``{abort, last, first, pair, ncode, tag, k}`` to the
 inverse. The inverse keeps the tokens in order and hands each to the power
 unit when the subcarrier's A word is written. When a packet erases a slot,
 the loader sends one token with ``abort`` set after any tokens it already
-sent for that slot, and a skipped slot gives a lone abort token. The power
+sent for that slot. This token has ``first`` clear and the slot's pair. A
+skipped slot, which never had a pair, gives a lone abort token with ``first``
+set, and the power unit pushes its erased entry without a
+``pow_prep_done``. The power
 unit ends the slot at its ``last`` or ``abort`` token: a last token starts
 the beta step, an abort pushes the erased status entry. Status entries are
 therefore pushed in slot order.
@@ -129,10 +132,12 @@ pow_stat_valid        1    status push, one cycle
 pow_stat              35   entry ``{be, bm, erased, tag, antenna}``
 ===================== ==== ================================================
 
-The commit in control copies the pending table when ``pow_beta_busy`` is low
-in the cycle of the commit and the cycle after. Otherwise it is held until
-``pow_beta_busy`` falls. The power unit raises ``pow_beta_busy`` one cycle
-before it reads the first limit.
+The commit in control copies the pending table at the end of the commit's
+access cycle when ``pow_beta_busy`` is low in that cycle. Otherwise it is
+held and copied at the end of the first cycle in which ``pow_beta_busy`` is
+low. The power unit raises ``pow_beta_busy`` in the first cycle of the step,
+at least one cycle before it presents the first ``pow_limit_idx``, and keeps
+it high until the step's last limit read has returned.
 
 Power unit to symbols unit and loader: ``pow_beta_ready[1:0]``, ``pow_bm0``,
 ``pow_be0``, ``pow_bm1``, ``pow_be1`` (beta of each pair, valid while ready),
