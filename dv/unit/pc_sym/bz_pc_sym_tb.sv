@@ -191,7 +191,7 @@ module bz_pc_sym_tb;
         slot_be[slot_count],
         slot_delay[slot_count]
     ) == 9)
-    slot_count++;
+      slot_count++;
     $fclose(fd);
 
     fd = $fopen({vecdir, "/stream.txt"}, "r");
@@ -205,7 +205,7 @@ module bz_pc_sym_tb;
         beat_user[beat_count],
         beat_data[beat_count]
     ) == 4)
-    beat_count++;
+      beat_count++;
     $fclose(fd);
 
     fd = $fopen({vecdir, "/expected.txt"}, "r");
@@ -214,7 +214,7 @@ module bz_pc_sym_tb;
     while ($fscanf(
         fd, "%d %h %h\n", exp_last[exp_count], exp_user[exp_count], exp_data[exp_count]
     ) == 3)
-    exp_count++;
+      exp_count++;
     $fclose(fd);
 
     fd = $fopen({vecdir, "/releases.txt"}, "r");
@@ -284,13 +284,13 @@ module bz_pc_sym_tb;
       end
       owned[p] = 1'b1;
       rec_q.push_back({
-        slot_erased[j][0],
-        p[0],
-        slot_mask[j][PC_MASK_W-1:0],
-        slot_blocks[j][PC_BLK_W-1:0],
-        slot_ncode[j][PC_NCODE_W-1:0],
-        slot_tag[j][PC_TAG_W-1:0]
-      });
+                      slot_erased[j][0],
+                      p[0],
+                      slot_mask[j][PC_MASK_W-1:0],
+                      slot_blocks[j][PC_BLK_W-1:0],
+                      slot_ncode[j][PC_NCODE_W-1:0],
+                      slot_tag[j][PC_TAG_W-1:0]
+                      });
       if (!slot_erased[j]) begin
         fork
           automatic int fp = p;
@@ -325,8 +325,8 @@ module bz_pc_sym_tb;
             $error("release %0d of pair %0d beyond the expected %0d", rel_seen, p, rel_count);
           end else if (rel_pair[rel_seen] != p || rel_cum[rel_seen] != out_idx) begin
             errors++;
-            $error("release %0d: pair %0d after %0d beats, expected pair %0d after %0d beats", rel_seen, p,
-                   out_idx, rel_pair[rel_seen], rel_cum[rel_seen]);
+            $error("release %0d: pair %0d after %0d beats, expected pair %0d after %0d beats",
+                   rel_seen, p, out_idx, rel_pair[rel_seen], rel_cum[rel_seen]);
           end
           rel_seen++;
           owned[p] = 1'b0;
@@ -414,9 +414,10 @@ module bz_pc_sym_tb;
                      m_ant_tlast !== exp_last[out_idx]) begin
           errors++;
           if (errors < 20) begin
-            $error("output beat %0d (k %0d, g %0d): tuser %03h last %0d data %064h, expected %03h %0d %064h",
-                   out_idx, (out_idx >> 3), out_idx & 7, m_ant_tuser, m_ant_tlast, m_ant_tdata,
-                   exp_user[out_idx], exp_last[out_idx], exp_data[out_idx]);
+            $error(
+                "output beat %0d (k %0d, g %0d): tuser %03h last %0d data %064h, expected %03h %0d %064h",
+                out_idx, (out_idx >> 3), out_idx & 7, m_ant_tuser, m_ant_tlast, m_ant_tdata,
+                exp_user[out_idx], exp_last[out_idx], exp_data[out_idx]);
           end
         end
         if (m_ant_tlast && check_latency != 0) begin
@@ -429,7 +430,8 @@ module bz_pc_sym_tb;
             if (lat > latency_max) latency_max = lat;
             if (lat > LATENCY_MAX) begin
               errors++;
-              $error("block ending at output beat %0d: %0d cycles after its last symbol", out_idx, lat);
+              $error("block ending at output beat %0d: %0d cycles after its last symbol", out_idx,
+                     lat);
             end
           end
         end
@@ -444,7 +446,8 @@ module bz_pc_sym_tb;
       wait (sent_all && out_idx == exp_count && rel_seen == rel_count);
       begin
         repeat (TIMEOUT) @(posedge clk);
-        $error("watchdog: %0d of %0d output beats, %0d of %0d releases", out_idx, exp_count, rel_seen, rel_count);
+        $error("watchdog: %0d of %0d output beats, %0d of %0d releases", out_idx, exp_count,
+               rel_seen, rel_count);
         errors++;
       end
     join_any
@@ -459,8 +462,8 @@ module bz_pc_sym_tb;
     end
     if (err_seen != exp_err || skip_seen != exp_skip || sat_seen != exp_sat || blocks_seen != exp_blocks) begin
       errors++;
-      $error("events: errors %0d skips %0d saturations %0d blocks %0d, expected %0d %0d %0d %0d", err_seen,
-             skip_seen, sat_seen, blocks_seen, exp_err, exp_skip, exp_sat, exp_blocks);
+      $error("events: errors %0d skips %0d saturations %0d blocks %0d, expected %0d %0d %0d %0d",
+             err_seen, skip_seen, sat_seen, blocks_seen, exp_err, exp_skip, exp_sat, exp_blocks);
     end
     if (check_rate != 0 && stall_cycles != 0) begin
       errors++;
@@ -469,8 +472,9 @@ module bz_pc_sym_tb;
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin
-      $display("PASS: %0d output beats, %0d blocks, %0d releases, %0d saturations, %0d framing errors",
-               out_idx, blocks_seen, rel_seen, sat_seen, err_seen);
+      $display(
+          "PASS: %0d output beats, %0d blocks, %0d releases, %0d saturations, %0d framing errors",
+          out_idx, blocks_seen, rel_seen, sat_seen, err_seen);
       if (check_latency != 0) $display("largest block latency %0d cycles", latency_max);
     end
     $finish;
