@@ -151,8 +151,13 @@ module bz_pc_sym_chk (
   a_fifo_pairing :
   assert property (@(posedge clk) disable iff (!rst_n) dq_level <= cq_level);
 
-  a_in_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pop |-> in_valid);
+  // The framer takes exactly the beats that move, and holds the stream while
+  // it waits
+  a_take_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) in_pop == (s_sym_tvalid && s_sym_tready));
+
+  a_wait_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid || in_pop || !s_sym_tready);
 
   // A buffer reads only of a loaded slot's pair with its beta ready
   a_read_owned :

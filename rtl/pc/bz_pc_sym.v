@@ -44,9 +44,6 @@ module bz_pc_sym (
 
   `include "bz_pc_defs.vh"
 
-  localparam integer SYM_IN_W = PC_AXIS_W + PC_SYM_TUSER_W + 1;
-  localparam integer SYM_IN_DEPTH = 2;
-  localparam integer SYM_IN_ADDR_W = 1;
   localparam integer SYM_Q_DEPTH = 4;
   localparam integer SYM_Q_ADDR_W = 2;
   localparam integer SYM_K_W = PC_LOG2NMAX;
@@ -143,7 +140,10 @@ module bz_pc_sym (
   // Decisions of the cycle
   reg sym_take;
   reg sym_accept;
+  // verilator lint_off UNUSEDSIGNAL
+  // The beats the framer takes, which the checker holds against the ports
   reg sym_pop;
+  // verilator lint_on UNUSEDSIGNAL
   reg sym_issue;
   reg sym_issue_data;
   reg sym_issue_rel;
@@ -162,17 +162,15 @@ module bz_pc_sym (
   reg [PC_BM_W-1:0] sym_iss_bm_q;
   reg [PC_BE_W-1:0] sym_iss_be_q;
 
-  // Input buffer
-  wire sym_in_ready;
-  wire sym_head_valid;
-  wire [SYM_IN_W-1:0] sym_head_word;
-  wire [PC_AXIS_W-1:0] sym_head_data = sym_head_word[PC_AXIS_W-1:0];
-  wire [PC_SYM_TUSER_W-1:0] sym_head_user = sym_head_word[PC_AXIS_W+:PC_SYM_TUSER_W];
-  wire sym_head_last = sym_head_word[SYM_IN_W-1];
+  // The beat on the stream. A waiting first beat is looked at without
+  // being taken, so the stream is held with s_sym_tready low.
+  wire sym_head_valid = s_sym_tvalid && rst_n;
+  wire [PC_AXIS_W-1:0] sym_head_data = s_sym_tdata;
+  wire [PC_SYM_TUSER_W-1:0] sym_head_user = s_sym_tuser;
+  wire sym_head_last = s_sym_tlast;
 
   // verilator lint_off UNUSEDSIGNAL
   // No level is needed, and the data FIFO's valid implies the control FIFO's
-  wire [SYM_IN_ADDR_W:0] sym_in_level;
   wire [SYM_Q_ADDR_W:0] sym_cq_level;
   wire [SYM_Q_ADDR_W:0] sym_dq_level;
   wire sym_cq_valid;
@@ -210,23 +208,10 @@ module bz_pc_sym (
   wire [PC_UVEC_W-1:0] sym_dp_u;
   wire [PC_F_W-1:0] sym_dp_f;
 
-  bz_fifo #(
-      .WIDTH (SYM_IN_W),
-      .DEPTH (SYM_IN_DEPTH),
-      .ADDR_W(SYM_IN_ADDR_W)
-  ) u_in (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (s_sym_tvalid && rst_n),
-      .fifo_in_ready (sym_in_ready),
-      .fifo_in_data  ({s_sym_tlast, s_sym_tuser, s_sym_tdata}),
-      .fifo_out_valid(sym_head_valid),
-      .fifo_out_ready(sym_pop),
-      .fifo_out_data (sym_head_word),
-      .fifo_level    (sym_in_level)
-  );
-
-  assign s_sym_tready = rst_n && sym_in_ready;
+  // Ready depends on state alone: an issue slot in a block, every cycle
+  // while discarding
+  assign s_sym_tready = rst_n && (((sym_state_q == SYM_DATA) && sym_slot_ok) ||
+                                  (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
 
   always @(*) begin
     case (sym_slot_ncode)

@@ -10,7 +10,7 @@ module bz_pc_sym_tb;
   localparam int LATENCY_MAX = 150;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
 
   // Symbol stream
@@ -263,7 +263,10 @@ module bz_pc_sym_tb;
   assign ld_slot_valid = rec_q.size() != 0;
   assign ld_slot = rec_q.size() != 0 ? rec_q[0] : '0;
 
+  // Reset falls before the first clock edge, so a random start state is
+  // cleared as it would be in hardware
   initial begin
+    #0.5 rst_n = 1'b0;
     load();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -357,7 +360,7 @@ module bz_pc_sym_tb;
 
   initial begin
     int first_of_packet;
-    wait (rst_n);
+    @(posedge rst_n);
     repeat (3) @(posedge clk);
     first_of_packet = 1;
     for (int i = 0; i < beat_count; i++) begin
@@ -441,7 +444,7 @@ module bz_pc_sym_tb;
   end
 
   initial begin
-    wait (rst_n);
+    @(posedge rst_n);
     fork
       wait (sent_all && out_idx == exp_count && rel_seen == rel_count);
       begin
