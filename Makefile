@@ -59,6 +59,7 @@ include dv/unit/ce_fft/unit.mk
 include dv/unit/pc_load/unit.mk
 include dv/unit/pc_inv/unit.mk
 include dv/unit/pc_pow/unit.mk
+include dv/unit/pc_sym/unit.mk
 include dv/tb/tb.mk
 include dv/ce_tb/tb.mk
 include dv/ce_tb/perf.mk

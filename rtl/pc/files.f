@@ -15,6 +15,7 @@ rtl/pc/bz_pc_pow_rsqrt.v
 rtl/pc/bz_pc_pow_check.v
 rtl/pc/bz_pc_pow_beta.v
 rtl/pc/bz_pc_pow.v
+rtl/pc/bz_pc_sym_dp.v
 rtl/pc/bz_pc_sym.v
 rtl/pc/bz_pc_ant.v
 rtl/pc/bz_pc_top.v
