@@ -1,0 +1,85 @@
+# Top-level testbench of the precoder
+
+PC_TB_BUILD := $(BUILD)/pc_tb
+PC_TB_CASES_DIR := $(PC_TB_BUILD)/cases
+PC_TB_FILELIST ?= dv/pc_tb/tb.f
+PC_TB_TOP := bz_pc_tb
+PC_TB_CASE_SRC ?= dv/tests/cases/pc
+PC_TB_GEN := $(PYTHON) dv/pc_model/gen.py
+PC_TB_MODEL_SRC := $(wildcard dv/pc_model/*.py dv/pc_model/*/*.py)
+
+# With PC_FAIL_FAST set, the first failed run stops make.
+PC_FAIL_FAST ?=
+
+# The DUT's beta-step start, a hierarchical expression under u_dut, lets a
+# limit commit land in the exact cycle a step starts. Without it the commit
+# is placed inside the step from port timing alone.
+PC_TB_BETA_START ?=
+PC_TB_DEFINES := $(if $(PC_TB_BETA_START),+define+PC_TB_BETA_START=$(PC_TB_BETA_START))
+
+# Every case runs once with the sink and symbol pacing of its meta.json. A run
+# is CASE@SEED, CASE@SEED@SINK (ready, random, stretch) or
+# CASE@SEED@SINK@SYMBOLS (paced, burst). The extra runs take the reset case
+# through all three release offsets (the seed modulo 3) and give other cases
+# the other sinks and bursty symbols.
+ifndef PC_CASES
+PC_CASES := $(sort $(basename $(notdir $(wildcard $(PC_TB_CASE_SRC)/*.json))))
+endif
+PC_SEED ?= 1
+PC_EXTRA_RUNS ?= reset_mid@2@random reset_mid@3@ready mixed@2@stretch@burst mixed@3@random@burst \
+	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch
+PC_RUNS ?= $(foreach c,$(PC_CASES),$(c)@$(PC_SEED)) \
+	$(foreach r,$(PC_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(PC_CASES)),$(r)))
+
+PC_TB_RESULTS := $(addprefix $(PC_TB_BUILD)/runs/,$(addsuffix .result,$(PC_RUNS)))
+PC_TB_STAMPS := $(addprefix $(PC_TB_BUILD)/gen/,$(addsuffix .stamp,$(sort $(foreach r,$(PC_RUNS),$(firstword $(subst @, ,$(r)))))))
+
+.PHONY: test-pc-top pc-tb-force
+
+# Case generation. A failed generation leaves no stamp, so its runs fail and
+# the next make tries again.
+$(PC_TB_BUILD)/gen/%.stamp: $(PC_TB_CASE_SRC)/%.json $(PC_TB_MODEL_SRC)
+	@mkdir -p $(@D) $(PC_TB_CASES_DIR)
+	@rm -rf $(PC_TB_CASES_DIR)/$*
+	@if $(PC_TB_GEN) --case $< --out $(PC_TB_CASES_DIR)/$* > $(PC_TB_BUILD)/gen/$*.log 2>&1 && \
+	  [ -f $(PC_TB_CASES_DIR)/$*/meta.json ]; \
+	then touch $@; else echo "generation of $* failed, see $(PC_TB_BUILD)/gen/$*.log"; fi
+
+# Fields of a run name, inside a run's recipe
+pc_case = $(word 1,$(subst @, ,$*))
+pc_seed = $(word 2,$(subst @, ,$*))
+pc_sink_forced = $(word 3,$(subst @, ,$*))
+pc_sym_forced = $(word 4,$(subst @, ,$*))
+
+pc_meta = $$($(PYTHON) -c "import json; m = json.load(open('$(PC_TB_CASES_DIR)/$(pc_case)/meta.json')); print($(1))" 2>/dev/null || echo $(2))
+pc_cycle_limit = $(call pc_meta,int(m['cycle_limit']),0)
+pc_sink = $(or $(pc_sink_forced),$(call pc_meta,m.get('sink_mode') or 'random',random))
+pc_sym = $(or $(pc_sym_forced),$(call pc_meta,m.get('sym_mode') or 'paced',paced))
+
+# A forced burst or random sink stretches the run, so its cycle limit grows.
+pc_limit_factor = $(if $(or $(pc_sink_forced),$(pc_sym_forced)),3,1)
+
+pc_run_args = +case_dir=$(PC_TB_CASES_DIR)/$(pc_case) +case=$(pc_case) +sink=$(pc_sink) \
+	+sym=$(pc_sym) +seed=$(pc_seed) +cycle_limit=$$(( $(pc_cycle_limit) * $(pc_limit_factor) )) \
+	$(if $(pc_sink_forced),,$(PC_TB_ARGS_$(pc_case))) $(PC_TB_DEFINES)
+
+# One simulation from a random initial state. The run passes when the
+# simulator exits 0 and the testbench printed its PASSED line.
+$(PC_TB_BUILD)/runs/%.result: pc-tb-force | $(PC_TB_STAMPS)
+	@mkdir -p $(@D)
+	@if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
+	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args)) \
+	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log); \
+	then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$$(cat $@) $*"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
+
+pc_judge = pass=0; fail=0; \
+	for r in $(1); do \
+	  if grep -q PASS $$r; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "failed: $$(basename $$r .result), see $${r%.result}.log"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+test-pc-top: $(PC_TB_RESULTS)
+	@$(call pc_judge,$(PC_TB_RESULTS))
