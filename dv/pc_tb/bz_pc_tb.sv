@@ -228,9 +228,12 @@ module bz_pc_tb;
     end
   endtask
 
-  // cycle count and idle watchdog
+  // The cycle count moves at the falling edge, so every block that samples
+  // at the rising edge reads the same number.
+  always @(negedge clk) cycle++;
+
+  // idle watchdog, packets out
   always @(posedge clk) begin
-    cycle++;
     if ((s_chn_tvalid && s_chn_tready) || (s_sym_tvalid && s_sym_tready) ||
         (m_ant_tvalid && m_ant_tready))
       idle_cycles = 0;
@@ -316,10 +319,13 @@ module bz_pc_tb;
     slot_start[tag] = taken;
   endtask
 
-  // Start of each beta step, from the DUT's own event when the run names it
-  `ifdef PC_TB_BETA_START
+  // Start of each beta step, the first cycle of the DUT's own busy flag,
+  // when the run names it
+  `ifdef PC_TB_BETA_BUSY
+  bit beta_busy_q = 0;
+
   always @(posedge clk) begin
-    if (rst_n && (`PC_TB_BETA_START)) begin
+    if (rst_n && (`PC_TB_BETA_BUSY) && !beta_busy_q) begin
       for (int t = 0; t < NumTags; t++)
         if (chn_end[t] >= 0 && beta_start_cycle[t] < chn_end[t]) begin
           beta_start_cycle[t] = cycle;
@@ -327,6 +333,7 @@ module bz_pc_tb;
           break;
         end
     end
+    beta_busy_q = rst_n && (`PC_TB_BETA_BUSY);
   end
   `endif
 
@@ -503,42 +510,46 @@ module bz_pc_tb;
     end
   endtask
 
-  // The commit lands in the cycle the beta step of TAG starts: its access
-  // phase is placed at the offset from the last channel beat to the step's
-  // start that the slot before showed. Without the DUT's event the commit is
-  // placed 100 cycles before the status entry of the slot before would have
-  // shown, inside the step. LIMIT_STATE then reads the commit as held.
-  task automatic commit_at_beta(input int tag);
+  // The commit lands OFFSET cycles after the first cycle of the beta step of
+  // TAG (0: in that cycle, -1: the cycle before). The step's start is placed
+  // at the distance from the slot's last channel beat to its step start that
+  // the slot before showed. Without the DUT's busy flag the commit is placed
+  // 100 cycles before the status entry of the slot before showed, inside the
+  // step. LIMIT_STATE is read at once and must show the commit held exactly
+  // when it landed in the step.
+  task automatic commit_at_beta(input int tag, input int offset);
     int target;
     int lead;
-    logic [31:0] unused;
     logic [31:0] value;
     bit err;
     while (chn_end[tag] < 0) @(posedge clk);
-    `ifdef PC_TB_BETA_START
+    `ifdef PC_TB_BETA_BUSY
     lead = beta_start_offset;
     `else
     lead = beta_latency_max - 100;
     `endif
     check(lead > BetaSetupLead, $sformatf(
-          "commit at the beta step of tag %0d: no earlier slot gave the step's offset", tag));
-    target = chn_end[tag] + lead;
-    while (cycle < target - BetaSetupLead) @(posedge clk);
+          "commit at the beta step of tag %0d: no earlier slot gave the step's start", tag));
+    target = chn_end[tag] + lead + offset;
+    while (cycle < target - BetaSetupLead - 16) @(posedge clk);
     while (apb_busy) @(posedge clk);
     apb_busy = 1;
+    while (cycle < target - BetaSetupLead) @(posedge clk);
     u_apb.write(RegLimitCommit, 32'h1, err);
     u_apb.read(RegLimitState, value, err);
     apb_busy = 0;
     $display("[tb] case %s: commit for the beta step of tag %0d aimed at cycle %0d%s", case_name,
              tag, target, value[0] ? ", held by the running step" : ", not held");
-    `ifdef PC_TB_BETA_START
+    `ifdef PC_TB_BETA_BUSY
     while (beta_start_cycle[tag] < chn_end[tag]) @(posedge clk);
-    $display("[tb] case %s: beta step of tag %0d started at cycle %0d", case_name, tag,
-             beta_start_cycle[tag]);
+    $display("[tb] case %s: beta step of tag %0d started at cycle %0d, the commit landed %0d cycles after",
+             case_name, tag, beta_start_cycle[tag], target - beta_start_cycle[tag]);
+    check(target - beta_start_cycle[tag] == offset, $sformatf(
+          "commit for tag %0d landed %0d cycles from the step's start, aimed at %0d", tag,
+          target - beta_start_cycle[tag], offset));
     `endif
-    check(value[0] == 1'b1, $sformatf(
-          "commit aimed at the beta step of tag %0d did not meet the step (LIMIT_STATE %08h)", tag,
-          value));
+    check(value[0] == (offset >= 0), $sformatf(
+          "commit %0d cycles from the beta step of tag %0d: LIMIT_STATE %08h", offset, tag, value));
   endtask
 
   task automatic parse_packet(input int index, output logic [7:0] user, output int count,
@@ -585,7 +596,7 @@ module bz_pc_tb;
         "wait_sym": u_sym.wait_done();
         "wait_blocks": wait_blocks(words[1].atoi());
         "wait_status": wait_status(words[1].atoi());
-        "commit_at_beta": commit_at_beta(words[1].atoi());
+        "commit_at_beta": commit_at_beta(words[1].atohex(), words.size() > 2 ? words[2].atoi() : 0);
         "pop": begin
           apb_access(1, RegStatusPop, 32'h1, unused, err);
           check(!err, "STATUS_POP refused");

@@ -16,7 +16,9 @@ PC_PERF_ARGS_n_change := $(PC_PERF_TARGET) +check_gap
 .PHONY: measure-pc-perf
 
 measure-pc-perf:
-	$(MAKE) test-pc-top BUILD=$(BUILD)/pc_perf PC_TB_CASE_SRC=dv/tests/cases/pc/perf \
+	@$(MAKE) test-pc-top BUILD=$(BUILD)/pc_perf PC_TB_CASE_SRC=dv/tests/cases/pc/perf \
 	  PC_CASES="$(PC_PERF_CASES)" PC_EXTRA_RUNS= \
-	  $(foreach c,$(PC_PERF_CASES),PC_TB_ARGS_$(c)="$(PC_PERF_ARGS_$(c))")
-	@grep -h "^\[meas\]" $(foreach c,$(PC_PERF_CASES),$(BUILD)/pc_perf/pc_tb/runs/$(c)@$(PC_SEED).log)
+	  $(foreach c,$(PC_PERF_CASES),PC_TB_ARGS_$(c)="$(PC_PERF_ARGS_$(c))"); \
+	status=$$?; \
+	grep -h "^\[meas\]" $(foreach c,$(PC_PERF_CASES),$(BUILD)/pc_perf/pc_tb/runs/$(c)@$(PC_SEED).log); \
+	exit $$status

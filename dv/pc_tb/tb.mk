@@ -11,11 +11,11 @@ PC_TB_MODEL_SRC := $(wildcard dv/pc_model/*.py dv/pc_model/*/*.py)
 # With PC_FAIL_FAST set, the first failed run stops make.
 PC_FAIL_FAST ?=
 
-# The DUT's beta-step start, a hierarchical expression under u_dut, lets a
-# limit commit land in the exact cycle a step starts. Without it the commit
-# is placed inside the step from port timing alone.
-PC_TB_BETA_START ?=
-PC_TB_DEFINES := $(if $(PC_TB_BETA_START),+define+PC_TB_BETA_START=$(PC_TB_BETA_START))
+# The DUT's beta-step busy flag, a hierarchical name under the testbench,
+# lets a limit commit land in the exact cycle a step starts. Without it the
+# commit is placed inside the step from port timing alone.
+PC_TB_BETA_BUSY ?= u_dut.pow_beta_busy
+PC_TB_DEFINES := $(if $(PC_TB_BETA_BUSY),+define+PC_TB_BETA_BUSY=$(PC_TB_BETA_BUSY))
 
 # Every case runs once with the sink and symbol pacing of its meta.json. A run
 # is CASE@SEED, CASE@SEED@SINK (ready, random, stretch) or
