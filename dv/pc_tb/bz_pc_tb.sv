@@ -827,6 +827,9 @@ module bz_pc_tb;
         case_name, script_line.size(), u_chn.beat_data.size(), u_sym.beat_data.size(),
         u_sb.ant_expected_total(), u_sb.stat_expected_total(), seed, sink_mode, sym_mode, chn_mode);
     if (cycle_limit <= 0) check(0, "no cycle limit in meta.json");
+    check(u_sb.ant_expected_total() > 0, "the case expects no antenna beat, so it checks nothing");
+    check(u_sb.power_known || u_sb.loaded_expected() == 0,
+          "no power figures from the model, so the beta bound cannot be checked");
 
     repeat (10) @(posedge clk);
     @(posedge clk);

@@ -133,7 +133,7 @@ module bz_pc_tb_sb (
     number = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
-      $display("[sb] no %s, the beta bound is not checked", path);
+      $display("[sb] no %s", path);
       power_segment_end.push_back(0);
       return;
     end
@@ -187,6 +187,14 @@ module bz_pc_tb_sb (
 
   function automatic int ant_expected_total();
     return ant_data.size();
+  endfunction
+
+  // expected entries of loaded slots, which carry a beta
+  function automatic int loaded_expected();
+    int count;
+    count = 0;
+    foreach (stat_word[i]) if (!stat_word[i][12]) count++;
+    return count;
   endfunction
 
   function automatic int stat_expected_total();
