@@ -191,6 +191,7 @@ module bz_pc_tb;
   int      packets_done = 0;
   int      status_read = 0;
   bit      blocks_done_known = 1;
+  logic [7:0] irq_enable = 8'h00;
   bit      status_hold = 0;
   bit      reader_busy = 0;
   bit      apb_busy = 0;
@@ -469,9 +470,28 @@ module bz_pc_tb;
     while (u_chn.busy() || u_sym.busy() || !u_sb.complete()) @(posedge clk);
   endtask
 
+  // The interrupt line is registered: once the streams have settled it
+  // shows, in the cycle after a read of IRQ_STATUS, the bits that read
+  // returned, masked by IRQ_ENABLE.
+  task automatic read_irq_status(output logic [31:0] value);
+    bit err;
+    bit settled;
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1;
+    settled = !u_chn.busy() && !u_sym.busy() && u_sb.complete();
+    u_apb.read(RegIrqStatus, value, err);
+    @(posedge clk);
+    if (settled)
+      check(irq === |(value[7:0] & irq_enable), $sformatf(
+            "irq %b after IRQ_STATUS read %02h with IRQ_ENABLE %02h", irq, value[7:0], irq_enable));
+    apb_busy = 0;
+    check(!err, "IRQ_STATUS read refused");
+  endtask
+
   task automatic do_check(input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] value;
-    reg_read(addr, value, !listed(addr));
+    if (addr == RegIrqStatus) read_irq_status(value);
+    else reg_read(addr, value, !listed(addr));
     check(value == expected, $sformatf(
           "check 0x%03h reads %08h, expected %08h", addr, value, expected));
     checks++;
@@ -482,6 +502,7 @@ module bz_pc_tb;
     bit err;
     apb_access(1, addr, data, unused, err);
     if (addr == RegBlocksDone) blocks_done_known = 0;
+    if (addr == RegIrqEnable) irq_enable = data[7:0];
     check(err == expect_error, $sformatf(
           "write 0x%03h = %08h: PSLVERR %0d, expected %0d", addr, data, err, expect_error));
     if (addr == RegDescPush && !err) accepted++;
@@ -654,6 +675,7 @@ module bz_pc_tb;
     packets_done = 0;
     status_read = 0;
     blocks_done_known = 1;
+    irq_enable = 8'h00;
     resets++;
     repeat (3 + $unsigned(seed) % 4) @(posedge clk);
 
@@ -849,7 +871,7 @@ module bz_pc_tb;
       check(value == 32'h0, $sformatf("STATUS reads %08h after the drain", value));
       reg_read(RegStatusBeta, value);
       check(value == 32'h0, $sformatf("STATUS_BETA reads %08h after the drain", value));
-      reg_read(RegIrqStatus, value);
+      read_irq_status(value);
       check(value[0] == 1'b0, $sformatf("IRQ_STATUS reads %02h with the status FIFO empty", value));
       reg_read(RegLimitState, value);
       check(value == 32'h0, $sformatf("LIMIT_STATE reads %08h after the drain", value));
