@@ -15,6 +15,7 @@ module bz_pc_tb;
   localparam logic [11:0] RegIrqStatus = 12'h040;
   localparam logic [11:0] RegIrqEnable = 12'h044;
   localparam logic [11:0] RegErrDesc = 12'h050;
+  localparam logic [11:0] RegStatusOvf = 12'h060;
   localparam logic [11:0] RegBlocksDone = 12'h06C;
   localparam logic [11:0] RegLimitCommit = 12'h070;
   localparam logic [11:0] RegLimitState = 12'h074;
@@ -413,27 +414,12 @@ module bz_pc_tb;
 
   // Status reader: pops the head whenever STATUS shows valid, unless held
   task automatic status_reader();
-    logic [31:0] value;
-    logic [31:0] beta;
-    int tag;
+    bit valid;
     forever begin
       repeat (status_poll > 0 ? status_poll : 1) @(posedge clk);
       if (status_hold) continue;
       reader_busy = 1;
-      reg_read(RegStatus, value);
-      if (value[31]) begin
-        tag = int'(value[11:8]);
-        if (!value[12] && chn_end[tag] >= 0) begin
-          beta_latency_count++;
-          if (cycle - chn_end[tag] > beta_latency_max) beta_latency_max = cycle - chn_end[tag];
-        end
-        reg_read(RegStatusBeta, beta);
-        u_sb.status_entry(value, beta);
-        reg_write(RegStatusPop, 32'h1);
-        status_read++;
-      end else begin
-        check(value == 32'h0, $sformatf("STATUS reads %08h while empty", value));
-      end
+      pop_status(valid);
       reader_busy = 0;
     end
   endtask
@@ -466,8 +452,12 @@ module bz_pc_tb;
     end
   endtask
 
-  task automatic do_drain();
-    while (u_chn.busy() || u_sym.busy() || !u_sb.complete()) @(posedge clk);
+  // Until both sources are empty and the expected lines of the segment have
+  // been seen, or the first BEATS beats and ENTRIES entries of it when the
+  // script gives them. Entries are not waited for while the reader is held.
+  task automatic do_drain(input int beats = -1, input int entries = -1);
+    while (u_chn.busy() || u_sym.busy() || !u_sb.complete(beats, status_hold ? 0 : entries))
+      @(posedge clk);
   endtask
 
   // The interrupt line is registered: once the streams have settled it
@@ -517,18 +507,43 @@ module bz_pc_tb;
     while (packets_done < count) @(posedge clk);
   endtask
 
-  // Entries read by the reader, or under a hold the FIFO level
+  // Entries pushed since the reset: those popped, those in the FIFO and those
+  // dropped on a full FIFO
   task automatic wait_status(input int count);
-    logic [31:0] value;
-    if (!status_hold) begin
-      while (status_read < count) @(posedge clk);
-    end else begin
-      forever begin
-        reg_read(RegStatus, value);
-        if (int'(value[18:16]) >= count) break;
-        repeat (QueuePollGap) @(posedge clk);
-      end
+    logic [31:0] level;
+    logic [31:0] dropped;
+    bit err;
+    forever begin
+      while (apb_busy) @(posedge clk);
+      apb_busy = 1;
+      u_apb.read(RegStatus, level, err);
+      u_apb.read(RegStatusOvf, dropped, err);
+      apb_busy = 0;
+      if (status_read + int'(level[18:16]) + int'(dropped[15:0]) >= count) break;
+      repeat (QueuePollGap) @(posedge clk);
     end
+  endtask
+
+  // One entry read, checked and popped
+  task automatic pop_status(output bit valid);
+    logic [31:0] value;
+    logic [31:0] beta;
+    int tag;
+    reg_read(RegStatus, value);
+    valid = value[31];
+    if (!valid) begin
+      check(value == 32'h0, $sformatf("STATUS reads %08h while empty", value));
+      return;
+    end
+    tag = int'(value[11:8]);
+    if (!value[12] && chn_end[tag] >= 0) begin
+      beta_latency_count++;
+      if (cycle - chn_end[tag] > beta_latency_max) beta_latency_max = cycle - chn_end[tag];
+    end
+    reg_read(RegStatusBeta, beta);
+    u_sb.status_entry(value, beta);
+    reg_write(RegStatusPop, 32'h1);
+    status_read++;
   endtask
 
   // The commit lands OFFSET cycles after the first cycle of the beta step of
@@ -538,7 +553,7 @@ module bz_pc_tb;
   // 100 cycles before the status entry of the slot before showed, inside the
   // step. LIMIT_STATE is read at once and must show the commit held exactly
   // when it landed in the step.
-  task automatic commit_at_beta(input int tag, input int offset);
+  task automatic commit_sync(input int tag, input int offset);
     int target;
     int lead;
     logic [31:0] value;
@@ -595,8 +610,7 @@ module bz_pc_tb;
     logic [7:0] user;
     int count;
     int cycles;
-    logic [31:0] unused;
-    bit err;
+    bit valid;
     reset_pending = 0;
     while (pc < script_line.size()) begin
       split_line(script_line[pc], words);
@@ -613,19 +627,30 @@ module bz_pc_tb;
           parse_packet(pc, user, count, cycles);
           if (prestarted_sym != pc) u_sym.start(user, count, cycles);
         end
-        "wait_chn": u_chn.wait_done();
-        "wait_sym": u_sym.wait_done();
-        "wait_blocks": wait_blocks(words[1].atoi());
-        "wait_status": wait_status(words[1].atoi());
-        "commit_at_beta": commit_at_beta(words[1].atohex(), words.size() > 2 ? words[2].atoi() : 0);
+        "wait": begin
+          if (words.size() < 2)
+            $fatal(1, "[tb] script line %0d: %s", script_number[pc], script_line[pc]);
+          case (words[1])
+            "chn": u_chn.wait_done();
+            "sym": u_sym.wait_done();
+            "status": wait_status(words[2].atoi());
+            "blocks": wait_blocks(words[2].atoi());
+            default:
+            $fatal(1, "[tb] script line %0d: %s", script_number[pc], script_line[pc]);
+          endcase
+        end
+        "commit_sync": commit_sync(words[1].atohex(), words.size() > 2 ? words[2].atoi() : 0);
         "pop": begin
-          apb_access(1, RegStatusPop, 32'h1, unused, err);
-          check(!err, "STATUS_POP refused");
+          pop_status(valid);
+          check(valid, "pop with the status FIFO empty");
         end
         "gap": repeat (words[1].atoi()) @(posedge clk);
         "sink_hold": u_sink.set_hold(words[1].atoi() != 0);
         "status_hold": set_status_hold(words[1].atoi() != 0);
-        "drain": do_drain();
+        "drain": begin
+          if (words.size() == 3) do_drain(words[1].atoi(), words[2].atoi());
+          else do_drain();
+        end
         "check": begin
           need_words(3, words.size());
           do_check(12'(words[1].atohex()), words[2].atohex());

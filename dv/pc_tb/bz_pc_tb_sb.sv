@@ -25,7 +25,8 @@ module bz_pc_tb_sb (
   logic  [255:0] ant_data           [$];
   int            ant_segment_end    [$];
 
-  // Expected status entries, the same way
+  // Expected status entries, the same way, as the STATUS word without its
+  // level and the STATUS_BETA word
   logic  [ 31:0] stat_word          [$];
   logic  [ 31:0] stat_beta          [$];
   int            stat_segment_end   [$];
@@ -113,9 +114,10 @@ module bz_pc_tb_sb (
         stat_segment_end.push_back(stat_word.size());
         continue;
       end
-      if (words.size() != 2) $fatal(1, "[sb] malformed line %0d in %s", number, path);
-      stat_word.push_back(words[0].atohex());
-      stat_beta.push_back(words[1].atohex());
+      if (words.size() != 5) $fatal(1, "[sb] malformed line %0d in %s", number, path);
+      stat_word.push_back({1'b1, 18'h0, 1'(words[2].atohex()), 4'(words[1].atohex()), 2'b00,
+                           6'(words[0].atohex())});
+      stat_beta.push_back({8'h00, 8'(words[4].atohex()), 16'(words[3].atohex())});
     end
     stat_segment_end.push_back(stat_word.size());
     $fclose(fd);
@@ -180,9 +182,22 @@ module bz_pc_tb_sb (
     return power_known ? power_segment_end[segment] : 0;
   endfunction
 
-  // every expected line of the current segment seen
-  function automatic bit complete();
-    return ant_next >= ant_end() && stat_next >= stat_end();
+  // The expected lines of the current segment seen, all of them or the first
+  // BEATS and ENTRIES
+  function automatic bit complete(input int beats = -1, input int entries = -1);
+    int ant_target;
+    int stat_target;
+    ant_target  = beats < 0 ? ant_end() : ant_segment_start() + beats;
+    stat_target = entries < 0 ? stat_end() : stat_segment_start() + entries;
+    return ant_next >= ant_target && stat_next >= stat_target;
+  endfunction
+
+  function automatic int ant_segment_start();
+    return segment == 0 ? 0 : ant_segment_end[segment-1];
+  endfunction
+
+  function automatic int stat_segment_start();
+    return segment == 0 ? 0 : stat_segment_end[segment-1];
   endfunction
 
   function automatic int ant_expected_total();
