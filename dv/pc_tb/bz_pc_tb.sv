@@ -201,6 +201,7 @@ module bz_pc_tb;
 
   // slot sizes by tag, from the accepted pushes
   int      tag_size               [NumTags];
+  bit      tag_pending            [NumTags];
 
   // measurements, by slot tag or by symbol TUSER
   int      chn_beats = 0;
@@ -255,6 +256,7 @@ module bz_pc_tb;
       sym_after_reset = 1;
       current_tag = -1;
       foreach (chn_end[t]) chn_end[t] = -1;
+      foreach (tag_pending[t]) tag_pending[t] = 0;
       foreach (sym_end[u]) sym_end[u] = -1;
       foreach (slot_start[t]) slot_start[t] = -1;
     end else begin
@@ -280,7 +282,10 @@ module bz_pc_tb;
       if (s_chn_tvalid && s_chn_tready) begin
         chn_beats++;
         if (s_chn_tlast) begin
-          if (chn_beats == 64 * tag_size[s_chn_tuser]) chn_end[s_chn_tuser] = cycle;
+          if (tag_pending[s_chn_tuser] && chn_beats == 64 * tag_size[s_chn_tuser]) begin
+            chn_end[s_chn_tuser] = cycle;
+            tag_pending[s_chn_tuser] = 0;
+          end
           chn_beats = 0;
         end
       end
@@ -325,15 +330,19 @@ module bz_pc_tb;
   // when the run names it
   `ifdef PC_TB_BETA_BUSY
   bit beta_busy_q = 0;
+  int oldest;
 
   always @(posedge clk) begin
     if (rst_n && (`PC_TB_BETA_BUSY) && !beta_busy_q) begin
+      oldest = -1;
       for (int t = 0; t < NumTags; t++)
-        if (chn_end[t] >= 0 && beta_start_cycle[t] < chn_end[t]) begin
-          beta_start_cycle[t] = cycle;
-          beta_start_offset = cycle - chn_end[t];
-          break;
-        end
+        if (chn_end[t] >= 0 && beta_start_cycle[t] < chn_end[t] &&
+            (oldest < 0 || chn_end[t] < chn_end[oldest]))
+          oldest = t;
+      if (oldest >= 0) begin
+        beta_start_cycle[oldest] = cycle;
+        beta_start_offset = cycle - chn_end[oldest];
+      end
     end
     beta_busy_q = rst_n && (`PC_TB_BETA_BUSY);
   end
@@ -448,6 +457,9 @@ module bz_pc_tb;
     pushes++;
     if (!err) begin
       tag_size[accepted%NumTags] = 64 << size[1:0];
+      tag_pending[accepted%NumTags] = 1;
+      chn_end[accepted%NumTags] = -1;
+      beta_start_cycle[accepted%NumTags] = -1;
       accepted++;
     end
   endtask
