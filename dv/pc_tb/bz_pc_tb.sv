@@ -623,6 +623,7 @@ module bz_pc_tb;
     int count;
     int cycles;
     bit valid;
+    int offset;
     reset_pending = 0;
     while (pc < script_line.size()) begin
       split_line(script_line[pc], words);
@@ -651,7 +652,12 @@ module bz_pc_tb;
             $fatal(1, "[tb] script line %0d: %s", script_number[pc], script_line[pc]);
           endcase
         end
-        "commit_sync": commit_sync(words[1].atohex(), words.size() > 2 ? words[2].atoi() : 0);
+        "commit_sync": begin
+          offset = 0;
+          if (words.size() > 2 && $sscanf(words[2], "%d", offset) != 1)
+            $fatal(1, "[tb] script line %0d: %s", script_number[pc], script_line[pc]);
+          commit_sync(words[1].atohex(), offset);
+        end
         "pop": begin
           pop_status(valid);
           check(valid, "pop with the status FIFO empty");

@@ -132,6 +132,7 @@ module bz_pc_tb_sb (
     int number;
     logic [15:0] limits[NumAntennas];
     logic [55:0] accs[NumAntennas];
+    int exponent;
     number = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -154,10 +155,13 @@ module bz_pc_tb_sb (
         $fatal(1, "[sb] malformed line %0d in %s", number, path);
       power_tag.push_back(words[0].atohex());
       power_log_n.push_back(words[1].atoi());
-      power_exp.push_back(words[2].atoi());
+      if ($sscanf(words[2], "%d", exponent) != 1)
+        $fatal(1, "[sb] bad exponent in line %0d of %s", number, path);
+      power_exp.push_back(exponent);
       for (int a = 0; a < NumAntennas; a++) begin
         limits[a] = 16'(words[3+a].atohex());
-        accs[a]   = 56'(words[3+NumAntennas+a].atohex());
+        if ($sscanf(words[3+NumAntennas+a], "%h", accs[a]) != 1)
+          $fatal(1, "[sb] bad accumulator in line %0d of %s", number, path);
       end
       power_limit.push_back(limits);
       power_acc.push_back(accs);
