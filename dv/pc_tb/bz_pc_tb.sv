@@ -192,6 +192,8 @@ module bz_pc_tb;
   int      packets_done = 0;
   int      status_read = 0;
   bit      blocks_done_known = 1;
+  int      commits_pending = 0;
+  process  commit_processes       [$];
   logic [7:0] irq_enable = 8'h00;
   bit      status_hold = 0;
   bit      reader_busy = 0;
@@ -468,7 +470,8 @@ module bz_pc_tb;
   // been seen, or the first BEATS beats and ENTRIES entries of it when the
   // script gives them. Entries are not waited for while the reader is held.
   task automatic do_drain(input int beats = -1, input int entries = -1);
-    while (u_chn.busy() || u_sym.busy() || !u_sb.complete(beats, status_hold ? 0 : entries))
+    while (u_chn.busy() || u_sym.busy() || commits_pending > 0 ||
+           !u_sb.complete(beats, status_hold ? 0 : entries))
       @(posedge clk);
   endtask
 
@@ -600,6 +603,29 @@ module bz_pc_tb;
           "commit %0d cycles from the beta step of tag %0d: LIMIT_STATE %08h", offset, tag, value));
   endtask
 
+  // A commit_sync line comes before the slot's channel, so the commit waits
+  // in a process of its own while the script goes on.
+  task automatic start_commit(input int tag, input int offset);
+    commits_pending++;
+    fork
+      begin
+        commit_processes.push_back(process::self());
+        commit_sync(tag, offset);
+        commits_pending--;
+      end
+    join_none
+    #0;
+  endtask
+
+  task automatic stop_commits();
+    while (commit_processes.size() > 0) begin
+      process p;
+      p = commit_processes.pop_front();
+      if (p.status() != process::FINISHED) p.kill();
+    end
+    commits_pending = 0;
+  endtask
+
   task automatic parse_packet(input int index, output logic [7:0] user, output int count,
                               output int cycles);
     string words[$];
@@ -656,7 +682,7 @@ module bz_pc_tb;
           offset = 0;
           if (words.size() > 2 && $sscanf(words[2], "%d", offset) != 1)
             $fatal(1, "[tb] script line %0d: %s", script_number[pc], script_line[pc]);
-          commit_sync(words[1].atohex(), offset);
+          start_commit(words[1].atohex(), offset);
         end
         "pop": begin
           pop_status(valid);
@@ -793,6 +819,7 @@ module bz_pc_tb;
         break;
       end
       disable reader_thread;
+      stop_commits();
       reader_busy = 0;
       u_apb.abort();
       apb_busy = 0;
