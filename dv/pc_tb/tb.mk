@@ -6,8 +6,7 @@ PC_TB_FILELIST ?= dv/pc_tb/tb.f
 PC_TB_TOP := bz_pc_tb
 PC_TB_CASE_SRC ?= dv/tests/cases/pc
 PC_TB_GEN := $(PYTHON) dv/pc_model/gen.py
-PC_TB_POWER := $(PYTHON) dv/pc_tb/power.py
-PC_TB_MODEL_SRC := $(wildcard dv/pc_model/*.py dv/pc_model/*/*.py) dv/pc_tb/power.py
+PC_TB_MODEL_SRC := $(wildcard dv/pc_model/*.py dv/pc_model/*/*.py)
 
 # With PC_FAIL_FAST set, the first failed run stops make.
 PC_FAIL_FAST ?=
@@ -37,16 +36,13 @@ PC_TB_STAMPS := $(addprefix $(PC_TB_BUILD)/gen/,$(addsuffix .stamp,$(sort $(fore
 
 .PHONY: test-pc-top pc-tb-force
 
-# Case generation, then the model's accumulators for the beta bound unless
-# the generator wrote them. A failed generation leaves no stamp, so its runs
-# fail and the next make tries again.
+# Case generation. A failed generation leaves no stamp, so its runs fail and
+# the next make tries again.
 $(PC_TB_BUILD)/gen/%.stamp: $(PC_TB_CASE_SRC)/%.json $(PC_TB_MODEL_SRC)
 	@mkdir -p $(@D) $(PC_TB_CASES_DIR)
 	@rm -rf $(PC_TB_CASES_DIR)/$*
 	@if $(PC_TB_GEN) --case $< --out $(PC_TB_CASES_DIR)/$* > $(PC_TB_BUILD)/gen/$*.log 2>&1 && \
-	  [ -f $(PC_TB_CASES_DIR)/$*/meta.json ] && \
-	  { [ -f $(PC_TB_CASES_DIR)/$*/power.txt ] || \
-	    $(PC_TB_POWER) --case $< --out $(PC_TB_CASES_DIR)/$* >> $(PC_TB_BUILD)/gen/$*.log 2>&1; }; \
+	  [ -f $(PC_TB_CASES_DIR)/$*/meta.json ]; \
 	then touch $@; else echo "generation of $* failed, see $(PC_TB_BUILD)/gen/$*.log"; fi
 
 # Fields of a run name, inside a run's recipe
