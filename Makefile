@@ -64,6 +64,9 @@ include dv/tb/tb.mk
 include dv/ce_tb/tb.mk
 include dv/ce_tb/perf.mk
 include dv/ce_chain/chain.mk
+include dv/pc_model/model.mk
+include dv/pc_tb/tb.mk
+include dv/pc_tb/perf.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
