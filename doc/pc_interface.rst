@@ -245,7 +245,7 @@ Status FIFO
 The status FIFO is 4 deep and holds one entry per slot taken by the loader,
 in slot order: ``{limiting antenna, tag, erased, bm, be}``. The entry of a
 loaded slot is pushed at the end of its beta step. An erased slot's entry has
-erased 1 and zero in the other fields. Entries are pushed in slot order, so
+erased 1, the slot's tag, and zero in the other fields. Entries are pushed in slot order, so
 an erased slot's entry follows the entry of the slot before it, and is
 pushed as soon as that one has been. A full FIFO never stalls the block: the entry is dropped and
 STATUS_OVF grows by 1. STATUS and STATUS_BETA show the head entry, and a

@@ -470,7 +470,12 @@ module bz_pc_pow (
         pow_stat <= {pow_beta_be, pow_beta_bm, 1'b0, pow_end_tag_q, pow_beta_ant};
         pow_prep_done[pow_end_pair_q] <= 1'b1;
       end else if (pow_abort_take) begin
-        pow_stat <= {{(PC_ST_W - PC_ST_ERASED_BIT - 1) {1'b0}}, 1'b1, {PC_ST_ERASED_BIT{1'b0}}};
+        pow_stat <= {
+          {(PC_ST_W - PC_ST_ERASED_BIT - 1) {1'b0}},
+          1'b1,
+          pow_c_tok_q[PC_TOK_TAG_LSB+:PC_TAG_W],
+          {PC_ANT_IDX_W{1'b0}}
+        };
         if (!pow_c_first) begin
           pow_prep_done[pow_c_tok_q[PC_TOK_PAIR_BIT]] <= 1'b1;
         end
