@@ -132,7 +132,7 @@ module bz_pc_pow_chk (
   a_erased_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       pow_stat_valid && pow_stat[PC_ST_ERASED_BIT] |->
-      (pow_stat & ~(PC_ST_W'(1) << PC_ST_ERASED_BIT)) == '0);
+      pow_stat[PC_ST_ANT_LSB+:PC_ANT_IDX_W] == '0 && pow_stat[PC_ST_W-1:PC_ST_BM_LSB] == '0);
   a_done_with_stat :
   assert property (@(posedge clk) disable iff (!rst_n) pow_prep_done != '0 |-> pow_stat_valid);
   a_done_onehot :

@@ -3,6 +3,12 @@
 -f rtl/precoder.f
 dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_pc_top_chk.sv
+dv/checkers/bz_pc_ctrl_chk.sv
+dv/checkers/bz_pc_load_chk.sv
+dv/checkers/bz_pc_pow_chk.sv
+dv/checkers/bz_pc_sym_chk.sv
+dv/checkers/bz_pc_ant_chk.sv
+dv/checkers/bz_pc_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/pc_tb/bz_pc_tb_src.sv
 dv/pc_tb/bz_pc_tb_ant_sink.sv
