@@ -46,7 +46,7 @@ elab-precoder:
 	$(SYNTH_LINT) --top bz_pc_top -f rtl/precoder.f
 
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain
+TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain test-pc-model test-pc-top
 test: $(TEST_TARGETS)
 
 include dv/model/model.mk
@@ -75,9 +75,10 @@ include dv/formal/ce_formal.mk
 include dv/formal/pc_formal.mk
 include dv/cov/cov.mk
 include dv/cov/ce_cov.mk
+include dv/cov/pc_cov.mk
 
 # The estimator's coverage runs before the detector's report is judged
-coverage: | coverage-ce
+coverage: | coverage-ce coverage-pc
 
 # A quick subset of the top-level runs, for the mutants
 QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \
