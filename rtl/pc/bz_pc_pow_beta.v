@@ -1,9 +1,9 @@
 // beta step of a prepared slot. A sweep reads the accumulators and the
 // committed limits one antenna a cycle. The first sweep finds the limiting
 // antenna by cross-multiplication in eight interleaved lanes, whose winners
-// are then merged in turn. The inverse square root gives beta, and each
-// further sweep checks every antenna exactly, stepping beta down one code
-// after any round with a failure.
+// are then merged in a tree of three levels. The inverse square root gives
+// beta, and each further sweep checks every antenna exactly. The first
+// failure stops the sweep, and beta steps down one code for the next one.
 module bz_pc_pow_beta (
     clk,
     rst_n,
@@ -26,7 +26,8 @@ module bz_pc_pow_beta (
 
   localparam integer NLANE = 8;
   localparam integer EX_W = 10;
-  localparam integer SIDE_W = PC_ANT_IDX_W + PC_ACC_W + PC_LIMIT_W;
+  localparam integer LANE_W = 3;
+  localparam integer SIDE_W = LANE_W + PC_ANT_IDX_W + PC_ACC_W + PC_LIMIT_W;
   localparam integer SQ_W = 2 * PC_BM_W;
   localparam integer CNT_W = 4;
   localparam integer RSH_W = 5;
@@ -36,7 +37,7 @@ module bz_pc_pow_beta (
   localparam signed [EX_W-1:0] RSH_MAX = 10'sd16;
   localparam signed [EX_W-1:0] LSH_ALL = 10'sd88;
   localparam [PC_ANT_IDX_W-1:0] LAST_ANT = 6'd63;
-  localparam [2:0] LAST_LANE = 3'd7;
+  localparam [1:0] LAST_LEVEL = 2'd2;
 
   // Step states
   localparam [2:0] B_IDLE = 3'd0;
@@ -82,8 +83,14 @@ module bz_pc_pow_beta (
   reg [PC_ACC_W-1:0] beta_cand_acc_q[0:NLANE-1];
   reg [PC_LIMIT_W-1:0] beta_cand_lim_q[0:NLANE-1];
   reg [PC_ANT_IDX_W-1:0] beta_cand_idx_q[0:NLANE-1];
-  reg [2:0] beta_merge_lane_q;
+  reg [1:0] beta_level_q;
+  reg [2:0] beta_pair_q;
   reg beta_wait_q;
+  wire [2:0] beta_pairs;
+  wire beta_merge_issue;
+  wire [LANE_W-1:0] beta_merge_x;
+  wire [LANE_W-1:0] beta_merge_y;
+  wire beta_level_end;
 
   // Cross-multiplication
   reg beta_cmp_valid;
@@ -99,7 +106,7 @@ module bz_pc_pow_beta (
   wire [PC_ANT_IDX_W-1:0] beta_res_idx;
   wire [PC_ACC_W-1:0] beta_res_acc;
   wire [PC_LIMIT_W-1:0] beta_res_lim;
-  wire [2:0] beta_res_lane;
+  wire [LANE_W-1:0] beta_res_lane;
   wire beta_merge_win;
 
   // Inverse square root
@@ -129,6 +136,7 @@ module bz_pc_pow_beta (
   wire beta_round_end;
   wire [PC_BM_W-1:0] beta_bm_dec;
   wire beta_all_zero;
+  wire beta_stop;
 
   // Sweep: index, then data two cycles later
   always @(posedge clk or negedge rst_n) begin
@@ -139,10 +147,12 @@ module bz_pc_pow_beta (
     end else begin
       if (beta_sweep_go) begin
         beta_sweep_q <= 1'b1;
-      end else if (beta_sweep_q && (beta_sweep_idx_q == LAST_ANT)) begin
+      end else if (beta_sweep_q && ((beta_sweep_idx_q == LAST_ANT) || beta_stop)) begin
         beta_sweep_q <= 1'b0;
       end
-      if (beta_sweep_q) begin
+      if (beta_sweep_go) begin
+        beta_sweep_idx_q <= {PC_ANT_IDX_W{1'b0}};
+      end else if (beta_sweep_q) begin
         beta_sweep_idx_q <= beta_sweep_idx_q + 1'b1;
       end
       beta_dat_valid_q <= {beta_dat_valid_q[0], beta_sweep_q};
@@ -168,11 +178,22 @@ module bz_pc_pow_beta (
   assign beta_round_end = !beta_sweep_q && !beta_dat_valid_q[0] && !beta_dat_valid &&
       (beta_cmp_flight_q == {CNT_W{1'b0}}) && (beta_chk_flight_q == {CNT_W{1'b0}});
   assign beta_all_zero = (beta_cand_acc_q[0] == {PC_ACC_W{1'b0}});
+  assign beta_stop = (beta_state_q == B_CHECK) && beta_chk_out_valid && beta_chk_fail;
+
+  // Merge level l compares lanes 2^(l+1) i and 2^(l+1) i + 2^l, i below
+  // 4 / 2^l, and keeps the winner in the lower lane
+  assign beta_pairs = 3'd4 >> beta_level_q;
+  assign beta_merge_issue = (beta_state_q == B_MERGE) && (beta_pair_q < beta_pairs);
+  assign beta_merge_x = beta_pair_q << (beta_level_q + 1'b1);
+  assign beta_merge_y = beta_merge_x + (3'd1 << beta_level_q);
+  assign beta_level_end = !beta_merge_issue && (beta_cmp_flight_q == {CNT_W{1'b0}}) &&
+      !beta_cmp_out_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beta_state_q <= B_IDLE;
-      beta_merge_lane_q <= 3'd0;
+      beta_level_q <= 2'd0;
+      beta_pair_q <= 3'd0;
       beta_wait_q <= 1'b0;
       beta_setup_cnt_q <= 2'd0;
     end else begin
@@ -185,17 +206,18 @@ module bz_pc_pow_beta (
         B_SCAN: begin
           if (beta_round_end) begin
             beta_state_q <= B_MERGE;
-            beta_merge_lane_q <= 3'd1;
-            beta_wait_q <= 1'b0;
+            beta_level_q <= 2'd0;
+            beta_pair_q  <= 3'd0;
+            beta_wait_q  <= 1'b0;
           end
         end
         B_MERGE: begin
-          if (!beta_wait_q) begin
-            beta_wait_q <= 1'b1;
-          end else if (beta_cmp_out_valid) begin
-            beta_wait_q <= 1'b0;
-            beta_merge_lane_q <= beta_merge_lane_q + 1'b1;
-            if (beta_merge_lane_q == LAST_LANE) begin
+          if (beta_merge_issue) begin
+            beta_pair_q <= beta_pair_q + 1'b1;
+          end else if (beta_level_end) begin
+            beta_pair_q  <= 3'd0;
+            beta_level_q <= beta_level_q + 1'b1;
+            if (beta_level_q == LAST_LEVEL) begin
               beta_state_q <= B_XP;
             end
           end
@@ -248,26 +270,27 @@ module bz_pc_pow_beta (
     beta_cmp_valid = 1'b0;
     beta_cmp_x_acc = beta_cand_acc_q[beta_dat_lane];
     beta_cmp_x_lim = beta_cand_lim_q[beta_dat_lane];
-    beta_cmp_side  = {beta_dat_idx, acc_rd_data, ctl_limit};
+    beta_cmp_side  = {beta_dat_lane, beta_dat_idx, acc_rd_data, ctl_limit};
     case (beta_state_q)
       B_SCAN: begin
         beta_cmp_valid = beta_dat_valid && (beta_dat_idx[PC_ANT_IDX_W-1:3] != 3'd0);
       end
       B_MERGE: begin
-        beta_cmp_valid = !beta_wait_q;
-        beta_cmp_x_acc = beta_cand_acc_q[0];
-        beta_cmp_x_lim = beta_cand_lim_q[0];
+        beta_cmp_valid = beta_merge_issue;
+        beta_cmp_x_acc = beta_cand_acc_q[beta_merge_x];
+        beta_cmp_x_lim = beta_cand_lim_q[beta_merge_x];
         beta_cmp_side = {
-          beta_cand_idx_q[beta_merge_lane_q],
-          beta_cand_acc_q[beta_merge_lane_q],
-          beta_cand_lim_q[beta_merge_lane_q]
+          beta_merge_x,
+          beta_cand_idx_q[beta_merge_y],
+          beta_cand_acc_q[beta_merge_y],
+          beta_cand_lim_q[beta_merge_y]
         };
       end
       B_XP: begin
         beta_cmp_valid = !beta_wait_q && !beta_all_zero;
         beta_cmp_x_acc = beta_cand_acc_q[0];
         beta_cmp_x_lim = beta_cand_lim_q[0];
-        beta_cmp_side  = {beta_cand_idx_q[0], beta_cand_acc_q[0], beta_cand_lim_q[0]};
+        beta_cmp_side  = {3'd0, beta_cand_idx_q[0], beta_cand_acc_q[0], beta_cand_lim_q[0]};
       end
       default: begin
         beta_cmp_valid = 1'b0;
@@ -293,11 +316,12 @@ module bz_pc_pow_beta (
       .cmp_px       (beta_cmp_px)
   );
 
-  assign beta_res_idx   = beta_cmp_out_side[SIDE_W-1:PC_ACC_W+PC_LIMIT_W];
-  assign beta_res_acc   = beta_cmp_out_side[PC_LIMIT_W+:PC_ACC_W];
-  assign beta_res_lim   = beta_cmp_out_side[PC_LIMIT_W-1:0];
-  assign beta_res_lane  = beta_res_idx[2:0];
-  assign beta_merge_win = beta_cmp_gt || (beta_cmp_eq && (beta_res_idx < beta_cand_idx_q[0]));
+  assign beta_res_lane = beta_cmp_out_side[SIDE_W-1-:LANE_W];
+  assign beta_res_idx = beta_cmp_out_side[PC_ACC_W+PC_LIMIT_W+:PC_ANT_IDX_W];
+  assign beta_res_acc = beta_cmp_out_side[PC_LIMIT_W+:PC_ACC_W];
+  assign beta_res_lim = beta_cmp_out_side[PC_LIMIT_W-1:0];
+  assign beta_merge_win = beta_cmp_gt ||
+      (beta_cmp_eq && (beta_res_idx < beta_cand_idx_q[beta_res_lane]));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,9 +348,9 @@ module bz_pc_pow_beta (
       beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
     end
     if ((beta_state_q == B_MERGE) && beta_cmp_out_valid && beta_merge_win) begin
-      beta_cand_acc_q[0] <= beta_res_acc;
-      beta_cand_lim_q[0] <= beta_res_lim;
-      beta_cand_idx_q[0] <= beta_res_idx;
+      beta_cand_acc_q[beta_res_lane] <= beta_res_acc;
+      beta_cand_lim_q[beta_res_lane] <= beta_res_lim;
+      beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
     end
   end
 
