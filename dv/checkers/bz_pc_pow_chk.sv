@@ -115,6 +115,8 @@ module bz_pc_pow_chk (
   assert property (@(posedge clk) disable iff (!rst_n) row_count <= 2'd2);
   a_row_room :
   assert property (@(posedge clk) disable iff (!rst_n) row_arrive |-> !(s_valid && l_valid));
+  a_row_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) row_arrive && l_valid |-> !s_valid);
   a_issue_current :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> cur_valid && !cur_abort && s_valid);
 

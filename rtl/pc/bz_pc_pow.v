@@ -146,8 +146,6 @@ module bz_pc_pow (
   wire pow_row_arrive;
   wire pow_s_finish;
   wire pow_s_from_l;
-  wire pow_s_from_rd;
-  wire pow_l_load;
 
   // Power pass
   wire pow_issue;
@@ -331,12 +329,12 @@ module bz_pc_pow (
     end
   end
 
-  // Row buffer: S is shifted one antenna a cycle, L waits behind it
+  // Row buffer: every row lands in L, whose register takes the read data
+  // with nothing in front, and moves to S, which is shifted one antenna a
+  // cycle. The row count keeps a row from landing on a full L.
   assign pow_row_arrive = pow_h_gnt_q[1];
-  assign pow_s_finish = pow_issue && (pow_s_ant_q == LAST_ROW);
-  assign pow_s_from_l = pow_l_valid_q && (!pow_s_valid_q || pow_s_finish);
-  assign pow_s_from_rd = pow_row_arrive && !pow_l_valid_q && (!pow_s_valid_q || pow_s_finish);
-  assign pow_l_load = pow_row_arrive && !pow_s_from_rd;
+  assign pow_s_finish   = pow_issue && (pow_s_ant_q == LAST_ROW);
+  assign pow_s_from_l   = pow_l_valid_q && (!pow_s_valid_q || pow_s_finish);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,7 +342,7 @@ module bz_pc_pow (
       pow_s_ant_q   <= {ROW_W{1'b0}};
       pow_l_valid_q <= 1'b0;
     end else begin
-      if (pow_s_from_l || pow_s_from_rd) begin
+      if (pow_s_from_l) begin
         pow_s_valid_q <= 1'b1;
         pow_s_ant_q   <= {ROW_W{1'b0}};
       end else if (pow_s_finish) begin
@@ -352,7 +350,7 @@ module bz_pc_pow (
       end else if (pow_issue) begin
         pow_s_ant_q <= pow_s_ant_q + 1'b1;
       end
-      if (pow_l_load) begin
+      if (pow_row_arrive) begin
         pow_l_valid_q <= 1'b1;
       end else if (pow_s_from_l) begin
         pow_l_valid_q <= 1'b0;
@@ -363,12 +361,10 @@ module bz_pc_pow (
   always @(posedge clk) begin
     if (pow_s_from_l) begin
       pow_s_row_q <= pow_l_row_q;
-    end else if (pow_s_from_rd) begin
-      pow_s_row_q <= ld_h_pow_rdata;
     end else if (pow_issue) begin
       pow_s_row_q <= {{PC_HWORD_W{1'b0}}, pow_s_row_q[PC_HROW_W-1:PC_HWORD_W]};
     end
-    if (pow_l_load) begin
+    if (pow_row_arrive) begin
       pow_l_row_q <= ld_h_pow_rdata;
     end
   end
