@@ -79,7 +79,7 @@ module bz_pc_pow_beta (
   wire [PC_ANT_IDX_W-1:0] beta_dat_idx;
   wire [2:0] beta_dat_lane;
 
-  // Lane winners; lane 0 holds the running winner of the merge
+  // Lane winners, merged down into lane 0
   reg [PC_ACC_W-1:0] beta_cand_acc_q[0:NLANE-1];
   reg [PC_LIMIT_W-1:0] beta_cand_lim_q[0:NLANE-1];
   reg [PC_ANT_IDX_W-1:0] beta_cand_idx_q[0:NLANE-1];
