@@ -134,6 +134,7 @@ def main():
         plan.append(dict(kind=SKIPPED, ncode=0))
         plan.append(dict(kind=LOADED, ncode=1, spread_db=20.0))
         plan.append(dict(kind=LOADED, ncode=0, zero=True))
+        plan.append(dict(kind=SKIPPED, ncode=0))
         plan.append(dict(kind=LOADED, ncode=0, tie=(3, 13)))
         plan.append(dict(kind=LOADED, ncode=0, tie=(2, 10)))
         plan.append(dict(kind=LOADED, ncode=0, synthetic=True))

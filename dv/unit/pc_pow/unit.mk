@@ -10,7 +10,8 @@ PC_POW_RTL := dv/unit/pc_pow/rtl.f
 test: test-pc-pow
 lint: lint-pc-pow
 
-# Mixed slots (masked users, erased and skipped slots, all-zero power, ties
+# Mixed slots (masked users, erased and skipped slots, a skipped slot right
+# behind a beta step, all-zero power, ties
 # within a lane and across lanes, extreme limits, a step-down, A words over
 # the whole range so that w18 saturates) with back-to-back tokens, then with
 # random gaps, and two N = 256 slots from a random state
