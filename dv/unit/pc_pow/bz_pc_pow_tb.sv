@@ -367,6 +367,7 @@ module bz_pc_pow_tb;
       end else begin
         want = '0;
         want[PC_ST_ERASED_BIT] = 1'b1;
+        want[PC_ST_TAG_LSB+:PC_TAG_W] = 4'(tag_of(s));
         if (pow_stat !== want) begin
           $error("slot %0d erased status %h", s, pow_stat);
           errors++;
