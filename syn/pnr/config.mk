@@ -49,13 +49,14 @@ export MACRO_PLACE_HALO ?= 2 2
 # Repair at both corners. The hold margin covers the step from estimated to
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
 # The estimator's IDFT phase routed 4.5 ps short of hold at BC with the
-# common margin, so it is repaired with a larger one.
+# common margin, so it is repaired with a larger one. Hold repair keeps the
+# flow's cap on buffers, because port paths no longer need hundreds of
+# picoseconds of buffers once the ports are timed against the unit's tree.
 ifeq ($(BZ_UNIT),bz_ce_idft)
 export HOLD_SLACK_MARGIN ?= 45
 endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
-export POST_CTS_TCL = $(BZ_ROOT)/syn/pnr/hold.tcl
 
 # Per-corner slacks and routing completeness for the check script
 export POST_FINAL_REPORT_TCL = $(BZ_ROOT)/syn/pnr/report.tcl
