@@ -73,23 +73,71 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/bz_hold_$corner.rpt
 }
 
-# Worst setup slack of every port at WC, for the budget check between units.
-# A port with no timed path (a constant output, an unused input) reads none.
+# Every port at WC, for the budget check between units: worst setup slack,
+# then the clock arrival at the register behind the port (launch for an
+# output, capture for an input) and the port's own delay measured from that
+# register's clock. An output delay runs from the launch clock to the port. An
+# input delay runs from the port to the capture clock and holds the setup time
+# and the uncertainty. A port whose worst path goes through to another port
+# reads "through", and one with no timed path (a constant output, an unused
+# input) reads none.
+proc port_figures {port direction period} {
+  if {$direction eq "input"} {
+    set ends [find_timing_paths -from $port -path_delay max -scenes WC -group_path_count 1]
+  } else {
+    set ends [find_timing_paths -to $port -path_delay max -scenes WC -group_path_count 1]
+  }
+  set worst {}
+  foreach end $ends {
+    if {$worst eq "" || [get_property $end slack] < [get_property $worst slack]} {
+      set worst $end
+    }
+  }
+  if {$worst eq "" || abs([get_property $worst slack]) > 1e6} {
+    return "none none none"
+  }
+  set slack [format %.1f [get_property $worst slack]]
+  set points [get_property $worst points]
+  set port_arrival [get_property [lindex $points [expr {$direction eq "input" ? 0 : "end"}]] arrival]
+  if {$direction eq "input"} {
+    set clock_pin [get_property $worst endpoint_clock_pin]
+    if {$clock_pin eq "" || [get_property $clock_pin is_port]} {
+      return "$slack through through"
+    }
+    set latency [get_property $clock_pin arrival_max_rise]
+    set delay [expr {[get_property $worst arrival] - $port_arrival
+                     + $period + $latency - [get_property $worst required]}]
+  } else {
+    set start [get_property $worst startpoint]
+    if {[get_property $start is_port]} {
+      return "$slack through through"
+    }
+    # The startpoint is the register's output: take its clock pin
+    set latency ""
+    foreach pin [get_pins -of_objects [get_property $start instance]] {
+      if {[get_property $pin is_register_clock] || [get_property $pin is_clock]} {
+        set latency [get_property $pin arrival_max_rise]
+      }
+    }
+    if {$latency eq ""} {
+      return "$slack none none"
+    }
+    set delay [expr {$port_arrival - $latency}]
+  }
+  return "$slack [format %.1f $latency] [format %.1f $delay]"
+}
+
+set period [get_property [get_clocks clk] period]
 set out [open $::env(REPORTS_DIR)/bz_ports.rpt w]
 puts $out "design [$block getName]"
-puts $out "period_ps [format %.1f [get_property [get_clocks clk] period]]"
+puts $out "period_ps [format %.1f $period]"
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {$name eq "clk"} {
     continue
   }
-  set slack [get_property $port slack_max]
-  if {$slack eq "INF" || $slack eq "-INF" || abs($slack) > 1e6} {
-    set slack none
-  } else {
-    set slack [format %.1f $slack]
-  }
-  puts $out "port $name [get_property $port direction] $slack"
+  set direction [get_property $port direction]
+  puts $out "port $name $direction [port_figures $port $direction $period]"
 }
 puts $out "end"
 close $out
