@@ -15,16 +15,23 @@ UNITS = {
     "bz_chan": "chan",
     "bz_mf": "mf",
     "bz_seq": "seq",
+    "bz_xform": "xform",
     "bz_demap": "demap",
     "bz_comb": "comb",
     "bz_chan_norm": "chan_dnorm",
+    "bz_ce_ctrl": "ce_ctrl",
+    "bz_ce_in": "ce_in",
+    "bz_ce_idft": "ce_idft",
+    "bz_ce_noise": "ce_noise",
+    "bz_ce_dft": "ce_dft",
+    "bz_ce_out": "ce_out",
 }
 
 # Modules laid out by their parts, keyed by module or instance name. The rest
 # of such a module (its own registers and small instances) has no layout.
+# Every column of the solver is timed by the layout of column 0.
 SPLIT = {
     "bz_solver": {"bz_sol_front": "sol_front", "bz_sol_col": "sol_col", "bz_sol_back": "sol_back"},
-    "bz_xform": {"u_idft": "xf_idft", "u_dft": "xf_dft"},
 }
 
 # Instances that carry no data between units
@@ -239,7 +246,12 @@ def flatten(module, modules, roots, prefix, outer):
     return endpoints
 
 
+def figure(word):
+    return word if word in ("none", "through") else float(word)
+
+
 def read_ports(path):
+    """Per port (bits merged): slack, and the bit with the longest delay."""
     if not os.path.isfile(path):
         raise CheckError(f"{path}: missing")
     ports = {}
@@ -251,32 +263,24 @@ def read_ports(path):
                 continue
             if words[0] == "period_ps":
                 period = float(words[1])
-            elif words[0] == "port" and len(words) == 4:
+            elif words[0] == "port" and len(words) == 6:
+                try:
+                    slack, latency, delay = (figure(word) for word in words[3:])
+                except ValueError:
+                    raise CheckError(f"{path}:{number}: unparsed line: {line.strip()!r}")
                 base = words[1].split("[")[0]
-                slack = None if words[3] == "none" else float(words[3])
-                entry = ports.setdefault(base, {"direction": words[2], "slack": None, "bits": 0})
+                entry = ports.setdefault(base, {"direction": words[2], "bits": 0, "through": None,
+                                                "delay": None, "latency": None, "bit": None})
                 entry["bits"] += 1
-                if slack is not None and (entry["slack"] is None or slack < entry["slack"]):
-                    entry["slack"] = slack
+                if delay == "through":
+                    entry["through"] = entry["through"] or words[1]
+                elif delay != "none" and (entry["delay"] is None or delay > entry["delay"]):
+                    entry.update(delay=delay, latency=latency, bit=words[1])
             else:
                 raise CheckError(f"{path}:{number}: unparsed line: {line.strip()!r}")
     if period is None:
         raise CheckError(f"{path}: no period")
     return period, ports
-
-
-def read_sdc(path):
-    with open(path) as handle:
-        text = handle.read()
-    figures = {}
-    for key, pattern in (("uncertainty", r"set_clock_uncertainty\s+([\d.]+)"),
-                         ("input", r"set_input_delay\s+-max\s+([\d.]+)"),
-                         ("output", r"set_output_delay\s+-max\s+([\d.]+)")):
-        match = re.search(pattern, text)
-        if not match:
-            raise CheckError(f"{path}: no {key} figure")
-        figures[key] = float(match.group(1))
-    return figures
 
 
 def main():
@@ -285,7 +289,6 @@ def main():
     parser.add_argument("--sources", nargs="+", default=["rtl", "syn/pnr/parts"])
     parser.add_argument("--reports", required=True, help="folder of the layouts, one subfolder a unit")
     parser.add_argument("--report-path", default="{unit}/flow/reports/asap7/bz_{unit}/base/bz_ports.rpt")
-    parser.add_argument("--sdc", required=True)
     parser.add_argument("--wire-ps", type=float, default=150.0)
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -294,7 +297,6 @@ def main():
     rows = {}
     unchecked = {}
     modules = find_modules(args.sources)
-    sdc = read_sdc(args.sdc)
     reports = {}
 
     def report(unit):
@@ -332,9 +334,13 @@ def main():
                         if port not in ports:
                             row["error"] = f"{unit}: port {port} not in its report"
                             break
-                        row[side] = ports[port]["slack"]
+                        row[side] = ports[port]
                     rows[key] = row
 
+    # The top-level tree is balanced, so the launch and capture registers of a
+    # connection see the same clock. Each side's delay is measured from its own
+    # register's clock in its own layout, which takes the launch and capture
+    # latencies of the two layouts out of the sum.
     lines = []
     worst = None
     checked = 0
@@ -344,20 +350,26 @@ def main():
         if "error" in row:
             failures.append(f"{name}: {row['error']}")
             continue
-        checked += 1
-        if row["driver"] is None or row["receiver"] is None:
+        driver, receiver = row["driver"], row["receiver"]
+        through = [f"{unit} {side['through']}" for unit, side in ((driver_unit, driver), (receiver_unit, receiver))
+                   if side["through"]]
+        if through:
+            failures.append(f"{name}: a path runs through to another port ({', '.join(through)}), "
+                            "which the port budgets cannot time")
+            continue
+        if driver["delay"] is None or receiver["delay"] is None:
             lines.append(f"{name}: no timed path on one side")
             continue
-        usable = row["period"] - sdc["uncertainty"]
-        out_delay = usable - sdc["output"] - row["driver"]
-        in_delay = usable - sdc["input"] - row["receiver"]
-        wire = usable - out_delay - in_delay
+        checked += 1
+        wire = row["period"] - driver["delay"] - receiver["delay"]
         worst = wire if worst is None else min(worst, wire)
         verdict = "ok" if wire >= args.wire_ps else "SHORT"
-        lines.append(f"{name}: clock to port {out_delay:.1f} ps, port to register {in_delay:.1f} ps, "
-                     f"wire {wire:.1f} ps {verdict}")
+        lines.append(f"{name}: launch clock {driver['latency']:.1f} to port {driver['delay']:.1f} ps "
+                     f"({driver['bit']}), port to capture clock {receiver['latency']:.1f} "
+                     f"{receiver['delay']:.1f} ps ({receiver['bit']}), wire {wire:.1f} ps {verdict}")
         if wire < args.wire_ps:
-            failures.append(f"{name}: {out_delay:.1f} + {in_delay:.1f} ps leaves {wire:.1f} ps for the wire")
+            failures.append(f"{name}: {driver['delay']:.1f} + {receiver['delay']:.1f} ps leaves "
+                            f"{wire:.1f} ps for the wire")
     for key in sorted(unchecked):
         driver_unit, driver_port, receiver_unit, receiver_port = key
         failures.append(f"{driver_unit}.{driver_port} -> {receiver_unit}.{receiver_port}: not timed, no layout")

@@ -2,14 +2,15 @@
 # its top module without the bz_ prefix. The solver (about 720,000 cells) is
 # laid out by its parts, the front end, one LDL column (the first, COL = 0)
 # and the back end, because the flow does not finish it whole on this machine.
-# The transform is laid out by its IDFT and DFT pipelines, each in a wrapper
-# (syn/pnr/parts) that ties the ports as bz_xform does. The distributed build
-# instantiates the normalize path on its own, with one more accumulator bit
-# (chan_dnorm).
+# The transform engine is laid out whole, with its input buffer and output
+# registers. Its IDFT and DFT pipelines can also be laid out on their own,
+# each in a wrapper (syn/pnr/parts) that ties the ports as bz_xform does. The
+# distributed build instantiates the normalize path on its own, with one more
+# accumulator bit (chan_dnorm).
 
-PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xf_idft xf_dft demap comb chan_dnorm \
+PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb chan_dnorm \
 	$(CE_PNR_UNITS)
-PNR_PARTS := solver xform
+PNR_PARTS := solver xf_idft xf_dft
 
 # The channel estimator's units, named ce_UNIT after bz_ce_UNIT, read the
 # estimator's own source list
@@ -54,15 +55,16 @@ PNR_WC_LIBS = $(ASAP7_SS_LIBS) $(BZ_MACRO_LIBS)
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_SS_LIBS)) $(BZ_MACRO_LIBS)
 
 # Time left for the wire of every connection between two laid-out units, from
-# their port slacks. A missing report or port, or a connection touching logic
-# without a layout, fails the check.
+# the delays on either side of the port, each measured from its own
+# register's clock. A missing report or port, a connection touching logic
+# without a layout, or a path through a unit from port to port fails the check.
 BUDGET_WIRE_PS ?= 150
-BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v
+BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v rtl/ce/bz_ce_top.v
 
 .PHONY: budget-check
 budget-check:
 	$(PYTHON) scripts/budget_check.py --tops $(BUDGET_TOPS) --reports $(PNR_DIR) \
-	  --sdc syn/bz.sdc --wire-ps $(BUDGET_WIRE_PS) --out $(PNR_DIR)/budget.txt
+	  --wire-ps $(BUDGET_WIRE_PS) --out $(PNR_DIR)/budget.txt
 
 # Macro views of the layout with a corrected obstruction (syn/macros.mk)
 $(BZ_PNR_LEF_DIR)/%.lef: $(ASAP7_LEF_DIR)/%.lef scripts/macro_lef.py
