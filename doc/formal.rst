@@ -185,7 +185,7 @@ bz_comb              The descriptor queue holds up to four slots, hands the load
                      done pulses. Every slot has N = 64, one or two blocks and the same
                      user mask and erase flag.
 bz_comb              LATE_TIMEOUT is constant, 0 to 3.
-bz_comb              The normalize path writes each subcarrier 5 cycles after it
+bz_comb              The normalize path writes each subcarrier 6 cycles after it
                      enters.
 ==================== ================================================================
 

@@ -202,7 +202,7 @@ bind bz_chan bz_chan_chk u_bz_chan_chk (
     .gram_busy(chan_gram_busy),
     .norm_pend(chan_norm_pend_q),
     .norm_write(chan_norm_wr_valid),
-    .norm_write_gbuf(u_norm.norm_gbuf_s5),
+    .norm_write_gbuf(u_norm.norm_gbuf_s6),
     .norm_max0(u_norm.norm_quad0_s2),
     .norm_max1(u_norm.norm_quad1_s2),
     .norm_max_valid(u_norm.norm_valid_s2)

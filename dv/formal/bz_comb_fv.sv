@@ -41,7 +41,7 @@ module bz_comb_fv (
   input logic [BZ_GEXP_W-1:0] gexp_data;
 
 
-  localparam integer NORM_LAT = 5;
+  localparam integer NORM_LAT = 6;
   localparam integer GO_BUS_W = 2 * BZ_NOFF * COMB_G_W;
 
   // Reset in the first cycle

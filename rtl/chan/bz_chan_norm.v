@@ -232,34 +232,16 @@ module bz_chan_norm (
     end
   end
 
-  // Round half up, saturate and pack the G word
-  reg [NORM_SH_W-1:0] norm_inc_s4[0:CHAN_NVAL-1];
-  reg [BZ_MANT_W-1:0] norm_mant_s4[0:CHAN_NVAL-1];
-  reg [BZ_G_W-1:0] norm_word_s4;
-
-  always @(*) begin
-    for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-      norm_inc_s4[idx] = norm_half_s4[idx] + {{(NORM_SH_W - 1) {1'b0}}, 1'b1};
-      norm_mant_s4[idx] =
-          norm_sat({norm_inc_s4[idx][NORM_SH_W-1], norm_inc_s4[idx][NORM_SH_W-1:1]});
-    end
-    norm_word_s4 = {BZ_G_W{1'b0}};
-    for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
-      norm_word_s4[idx*BZ_MANT_W+:BZ_MANT_W] = norm_mant_s4[idx];
-    end
-    for (idx = 0; idx < BZ_NOFF; idx = idx + 1) begin
-      norm_word_s4[BZ_GDIAG_W+idx*BZ_CPLX_W+:BZ_MANT_W] = norm_mant_s4[BZ_NUSR+2*idx];
-      norm_word_s4[BZ_GDIAG_W+idx*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W] = norm_mant_s4[BZ_NUSR+2*idx+1];
-    end
-    norm_word_s4[BZ_G_W-1-:BZ_GEXP_W] = norm_exp_s4;
-  end
+  // Round half up. The sum is registered ahead of the saturation, because
+  // the add and the saturation of the 35-bit distributed sums together do
+  // not fit one cycle after layout.
+  localparam integer NORM_RND_W = NORM_SH_W - 1;
 
   reg norm_valid_s5;
-  reg [BZ_G_W-1:0] norm_word_s5;
+  reg [NORM_RND_W-1:0] norm_rnd_s5[0:CHAN_NVAL-1];
+  reg [BZ_GEXP_W-1:0] norm_exp_s5;
   reg [CHAN_K_W-1:0] norm_k_s5;
-  // verilator lint_off UNUSEDSIGNAL  // the checker reads the buffer written
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s5;
-  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,15 +251,68 @@ module bz_chan_norm (
     end
   end
 
+  reg [NORM_SH_W-1:0] norm_inc_s4[0:CHAN_NVAL-1];
+
+  always @(*) begin
+    for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
+      norm_inc_s4[idx] = norm_half_s4[idx] + {{(NORM_SH_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   always @(posedge clk) begin
     if (norm_valid_s4) begin
-      norm_word_s5 <= norm_word_s4;
+      for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
+        norm_rnd_s5[idx] <= norm_inc_s4[idx][NORM_SH_W-1:1];
+      end
+      norm_exp_s5  <= norm_exp_s4;
       norm_k_s5    <= norm_k_s4;
       norm_gbuf_s5 <= norm_gbuf_s4;
     end
   end
 
-  assign norm_wr_valid = norm_valid_s5;
+  // Saturate and pack the G word
+  reg [BZ_MANT_W-1:0] norm_mant_s5[0:CHAN_NVAL-1];
+  reg [BZ_G_W-1:0] norm_word_s5;
+
+  always @(*) begin
+    for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
+      norm_mant_s5[idx] = norm_sat({norm_rnd_s5[idx][NORM_RND_W-1], norm_rnd_s5[idx]});
+    end
+    norm_word_s5 = {BZ_G_W{1'b0}};
+    for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
+      norm_word_s5[idx*BZ_MANT_W+:BZ_MANT_W] = norm_mant_s5[idx];
+    end
+    for (idx = 0; idx < BZ_NOFF; idx = idx + 1) begin
+      norm_word_s5[BZ_GDIAG_W+idx*BZ_CPLX_W+:BZ_MANT_W] = norm_mant_s5[BZ_NUSR+2*idx];
+      norm_word_s5[BZ_GDIAG_W+idx*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W] = norm_mant_s5[BZ_NUSR+2*idx+1];
+    end
+    norm_word_s5[BZ_G_W-1-:BZ_GEXP_W] = norm_exp_s5;
+  end
+
+  reg norm_valid_s6;
+  reg [BZ_G_W-1:0] norm_word_s6;
+  reg [CHAN_K_W-1:0] norm_k_s6;
+  // verilator lint_off UNUSEDSIGNAL  // the checker reads the buffer written
+  reg [CHAN_GBUF_W-1:0] norm_gbuf_s6;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid_s6 <= 1'b0;
+    end else begin
+      norm_valid_s6 <= norm_valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (norm_valid_s5) begin
+      norm_word_s6 <= norm_word_s5;
+      norm_k_s6    <= norm_k_s5;
+      norm_gbuf_s6 <= norm_gbuf_s5;
+    end
+  end
+
+  assign norm_wr_valid = norm_valid_s6;
 
   // G buffers, each split into slices that fit the RAM macros. The loader
   // never writes a buffer that the solver may read, so a write in the same
@@ -306,16 +341,16 @@ module bz_chan_norm (
       // Write strobes, decoded a stage early. The exponent RAM takes a copy
       // of its own, so that its address select does not share the fan-out of
       // the G slices.
-      (* keep *) reg buf_wr_s5;
-      (* keep *) reg buf_exp_wr_s5;
+      (* keep *) reg buf_wr_s6;
+      (* keep *) reg buf_exp_wr_s6;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          buf_wr_s5 <= 1'b0;
-          buf_exp_wr_s5 <= 1'b0;
+          buf_wr_s6 <= 1'b0;
+          buf_exp_wr_s6 <= 1'b0;
         end else begin
-          buf_wr_s5 <= norm_valid_s4 && (norm_gbuf_s4 == gi);
-          buf_exp_wr_s5 <= norm_valid_s4 && (norm_gbuf_s4 == gi);
+          buf_wr_s6 <= norm_valid_s5 && (norm_gbuf_s5 == gi);
+          buf_exp_wr_s6 <= norm_valid_s5 && (norm_gbuf_s5 == gi);
         end
       end
 
@@ -333,10 +368,10 @@ module bz_chan_norm (
             .ADDR_W(CHAN_K_W)
         ) u_g_ram (
             .clk(clk),
-            .ram_en(buf_wr_s5 || buf_g_rd),
-            .ram_we(buf_wr_s5),
-            .ram_addr(buf_wr_s5 ? norm_k_s5 : seq_g_rd_addr),
-            .ram_wdata(norm_word_s5[si*CHAN_G_SLICE_W+:SLICE_W]),
+            .ram_en(buf_wr_s6 || buf_g_rd),
+            .ram_we(buf_wr_s6),
+            .ram_addr(buf_wr_s6 ? norm_k_s6 : seq_g_rd_addr),
+            .ram_wdata(norm_word_s6[si*CHAN_G_SLICE_W+:SLICE_W]),
             .ram_rdata(norm_g_rd_all[gi*BZ_G_W+si*CHAN_G_SLICE_W+:SLICE_W])
         );
       end
@@ -347,10 +382,10 @@ module bz_chan_norm (
           .ADDR_W(CHAN_K_W)
       ) u_exp_ram (
           .clk(clk),
-          .ram_en(buf_exp_wr_s5 || buf_exp_rd),
-          .ram_we(buf_exp_wr_s5),
-          .ram_addr(buf_exp_wr_s5 ? norm_k_s5 : mf_gexp_rd_addr),
-          .ram_wdata(norm_word_s5[BZ_G_W-1-:BZ_GEXP_W]),
+          .ram_en(buf_exp_wr_s6 || buf_exp_rd),
+          .ram_we(buf_exp_wr_s6),
+          .ram_addr(buf_exp_wr_s6 ? norm_k_s6 : mf_gexp_rd_addr),
+          .ram_wdata(norm_word_s6[BZ_G_W-1-:BZ_GEXP_W]),
           .ram_rdata(norm_exp_rd_all[gi*BZ_GEXP_W+:BZ_GEXP_W])
       );
     end
