@@ -364,9 +364,9 @@ def main():
         wire = row["period"] - driver["delay"] - receiver["delay"]
         worst = wire if worst is None else min(worst, wire)
         verdict = "ok" if wire >= args.wire_ps else "SHORT"
-        lines.append(f"{name}: launch clock {driver['latency']:.1f} to port {driver['delay']:.1f} ps "
-                     f"({driver['bit']}), port to capture clock {receiver['latency']:.1f} "
-                     f"{receiver['delay']:.1f} ps ({receiver['bit']}), wire {wire:.1f} ps {verdict}")
+        lines.append(f"{name}: {driver['delay']:.1f} ps from a launch clock at {driver['latency']:.1f} ps "
+                     f"({driver['bit']}), {receiver['delay']:.1f} ps to a capture clock at "
+                     f"{receiver['latency']:.1f} ps ({receiver['bit']}), wire {wire:.1f} ps {verdict}")
         if wire < args.wire_ps:
             failures.append(f"{name}: {driver['delay']:.1f} + {receiver['delay']:.1f} ps leaves "
                             f"{wire:.1f} ps for the wire")
