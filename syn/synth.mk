@@ -34,6 +34,27 @@ $(SYN_NETLIST): $(SYN_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
 	$(SYNTH_RUN) > $(SYN_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/synth.log; exit 1; }
 	cat $(SYN_DIR)/results.rpt $(SYN_DIR)/memories.rpt
 
+# The estimator's full netlist, built as the central one is, for its
+# gate-level runs
+SYN_CE_TOP := bz_ce_top
+SYN_CE_LIST := syn/estimator_syn.f
+SYN_CE_DIR := $(BUILD)/synth-estimator
+SYN_CE_NETLIST := $(SYN_CE_DIR)/$(SYN_CE_TOP).v
+
+.PHONY: synth-estimator
+
+synth-estimator: $(SYN_CE_NETLIST)
+	$(SYNTH_CHECK) $(SYN_CE_DIR) --log $(SYN_CE_DIR)/synth.log --name $(SYN_CE_TOP)
+
+$(SYN_CE_NETLIST): $(SYN_CE_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
+	mkdir -p $(SYN_CE_DIR)
+	$(SYN_ENV) \
+	SYN_TOP=$(SYN_CE_TOP) \
+	SYN_FILES=$(SYN_CE_LIST) \
+	SYN_OUT=$(SYN_CE_DIR) \
+	$(SYNTH_RUN) > $(SYN_CE_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_CE_DIR)/synth.log; exit 1; }
+	cat $(SYN_CE_DIR)/results.rpt $(SYN_CE_DIR)/memories.rpt
+
 # One unit on its own, with the same libraries, macros and constraints, for
 # example make synth-unit SYN_UNIT=bz_solver. The unit's ports take the port
 # budgets of the constraints, so paths from its inputs are listed apart.
