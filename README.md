@@ -116,7 +116,9 @@ line rate ((N + CP) x 15.625 cycles a block, CP = N/8), an always-ready LLR sink
 checks every LLR against the model and judges each target itself. The
 figures below and those of the slot switches are of the RTL with the H^H read
 registered at both ports of the channel unit, which made every latency two
-cycles longer than in release 1.0.
+cycles longer than in release 1.0. They were measured again after the
+normalize path gained its rounding stage (commit 8ee5b23), and none of them
+changed.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
@@ -133,8 +135,11 @@ transforms never waited for the LLR FIFO.
 `make measure-perf-dist` runs the distributed build at N = 256, four passes,
 50 blocks in back-to-back slots of 4, 5 and 14 blocks, with the radio units'
 z frames paced at the block period: no radio-unit backpressure, solver busy
-89.6 %, worst latency 11,358 cycles from a block's last z beat (target
-12,000), every LLR as the model.
+89.6 %, worst latency 11,359 cycles from a block's last z beat (target
+12,000), every LLR as the model. The normalize path's rounding stage (commit
+8ee5b23) made the distributed latency one cycle longer. The runs with burst
+and spread z frames gave worst latencies of 11,358 and 11,356 cycles before
+it, and 11,359 and 11,357 after it.
 
 The slot-switch cases of `make test-top` run at line rate with blocks in
 flight and check input backpressure and latency:
