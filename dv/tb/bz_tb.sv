@@ -211,20 +211,7 @@ module bz_tb;
   endtask
 
   // case file loading
-  function automatic void split_line(input string line, ref string words[$]);
-    string word;
-    words.delete();
-    word = "";
-    for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'd13) begin
-        if (word.len() > 0) words.push_back(word);
-        word = "";
-      end else begin
-        word = {word, string'(line[i])};
-      end
-    end
-    if (word.len() > 0) words.push_back(word);
-  endfunction
+  import bz_tb_text_pkg::split_line;
 
   task automatic load_descriptors(input string path);
     int fd;

@@ -1,4 +1,5 @@
 -f rtl/central.f
+dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_central_chk.sv
 dv/checkers/bz_chan_chk.sv
 dv/checkers/bz_ctrl_chk.sv

@@ -1,4 +1,5 @@
 -f rtl/distributed.f
+dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_chan_chk.sv
 dv/checkers/bz_comb_chk.sv
 dv/checkers/bz_ctrl_chk.sv
