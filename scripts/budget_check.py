@@ -25,6 +25,12 @@ UNITS = {
     "bz_ce_noise": "ce_noise",
     "bz_ce_dft": "ce_dft",
     "bz_ce_out": "ce_out",
+    "bz_pc_ctrl": "pc_ctrl",
+    "bz_pc_load": "pc_load",
+    "bz_pc_inv": "pc_inv",
+    "bz_pc_pow": "pc_pow",
+    "bz_pc_sym": "pc_sym",
+    "bz_pc_ant": "pc_ant",
 }
 
 # Modules laid out by their parts, keyed by module or instance name. The rest

@@ -9,12 +9,16 @@
 # accumulator bit (chan_dnorm).
 
 PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb chan_dnorm \
-	$(CE_PNR_UNITS)
+	$(CE_PNR_UNITS) $(PC_PNR_UNITS)
 PNR_PARTS := solver xf_idft xf_dft
 
 # The channel estimator's units, named ce_UNIT after bz_ce_UNIT, read the
 # estimator's own source list
 CE_PNR_UNITS := ce_ctrl ce_in ce_idft ce_noise ce_dft ce_out
+
+# The precoder's units, named pc_UNIT after bz_pc_UNIT, read the precoder's
+# own source list
+PC_PNR_UNITS := pc_ctrl pc_load pc_inv pc_pow pc_sym pc_ant
 
 # Folder of each unit's sources, where it differs from the name
 pnr_dir_sol_col := solver
@@ -29,7 +33,7 @@ pnr_dir = $(or $(pnr_dir_$(1)),$(1))
 pnr_wrapper = $(wildcard syn/pnr/parts/bz_$(1).v)
 
 # Source list of a unit: shared blocks, then the unit's own files
-pnr_sources = $(if $(filter ce_%,$(1)),-f syn/estimator_syn.f,$(call pnr_sources_detector,$(1)))
+pnr_sources = $(if $(filter ce_%,$(1)),-f syn/estimator_syn.f,$(if $(filter pc_%,$(1)),-f syn/precoder_syn.f,$(call pnr_sources_detector,$(1))))
 
 define pnr_sources_detector
 +incdir+rtl/include
@@ -59,7 +63,7 @@ PNR_BC_LIBS = $(subst _SS_,_FF_,$(ASAP7_SS_LIBS)) $(BZ_MACRO_LIBS)
 # register's clock. A missing report or port, a connection touching logic
 # without a layout, or a path through a unit from port to port fails the check.
 BUDGET_WIRE_PS ?= 150
-BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v rtl/ce/bz_ce_top.v
+BUDGET_TOPS := rtl/top/bz_central_top.v rtl/top/bz_distributed_top.v rtl/ce/bz_ce_top.v rtl/pc/bz_pc_top.v
 
 .PHONY: budget-check
 budget-check:
