@@ -55,6 +55,28 @@ $(SYN_CE_NETLIST): $(SYN_CE_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macr
 	$(SYNTH_RUN) > $(SYN_CE_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_CE_DIR)/synth.log; exit 1; }
 	cat $(SYN_CE_DIR)/results.rpt $(SYN_CE_DIR)/memories.rpt
 
+# The precoder's full netlist for its gate-level runs. It is built in the
+# folder of make synth-unit SYN_UNIT=bz_pc_top, in the same way, so either
+# target leaves the netlist for the other.
+SYN_PC_TOP := bz_pc_top
+SYN_PC_LIST := syn/precoder_syn.f
+SYN_PC_DIR := $(BUILD)/synth-$(SYN_PC_TOP)
+SYN_PC_NETLIST := $(SYN_PC_DIR)/$(SYN_PC_TOP).v
+
+.PHONY: synth-precoder
+
+synth-precoder: $(SYN_PC_NETLIST)
+	$(SYNTH_CHECK) $(SYN_PC_DIR) --log $(SYN_PC_DIR)/synth.log --name $(SYN_PC_TOP)
+
+$(SYN_PC_NETLIST): $(SYN_PC_LIST) $(SYN_SDC) $(SYN_RTL) $(SYNTH_SCRIPT) syn/macros.mk
+	mkdir -p $(SYN_PC_DIR)
+	$(SYN_ENV) \
+	SYN_TOP=$(SYN_PC_TOP) \
+	SYN_FILES=$(SYN_PC_LIST) \
+	SYN_OUT=$(SYN_PC_DIR) \
+	$(SYNTH_RUN) > $(SYN_PC_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_PC_DIR)/synth.log; exit 1; }
+	cat $(SYN_PC_DIR)/results.rpt $(SYN_PC_DIR)/memories.rpt
+
 # One unit on its own, with the same libraries, macros and constraints, for
 # example make synth-unit SYN_UNIT=bz_solver. The unit's ports take the port
 # budgets of the constraints, so paths from its inputs are listed apart.

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+rtl/pc
++incdir+rtl/common
+dv/tb/bz_tb_text_pkg.sv
+dv/checkers/bz_pc_top_chk.sv
+dv/tb/bz_tb_apb_master.sv
+dv/pc_tb/bz_pc_tb_src.sv
+dv/pc_tb/bz_pc_tb_ant_sink.sv
+dv/pc_tb/bz_pc_tb_sb.sv
+dv/pc_tb/bz_pc_tb.sv
