@@ -6,19 +6,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port clock
 # A unit's neighbours sit on the same balanced clock tree as its own
 # registers, so port delays count from the edge at the registers, not from the
-# ideal edge at the clock port. We time them against a virtual clock whose
-# source latency is the tree's insertion delay at WC, one figure for every
-# unit. 720 ps covers the deepest tree that a unit builds on its own (695 to
-# 706 ps in the solver column), as a top-level tree balances every unit to its
-# deepest one, and the layout's clock tree synthesis builds every smaller
-# unit's tree up to it. Before the tree is built, the real clock carries the
-# same figure as network latency, so synthesis and placement see the two
-# clocks aligned. Propagating the real clock drops that network latency, while
-# the source latency of the virtual clock stays.
-set clk_tree 720
+# ideal edge at the clock port. They are timed against a virtual clock of the
+# same period. Before clock tree synthesis both clocks are ideal and aligned.
+# After it, the layout gives the virtual clock a source latency equal to the
+# unit's own tree at WC (syn/pnr/port_clock.tcl), which every later step and
+# the sign-off keep. Synthesis reads a virtual clock without latency as the
+# edge at the registers.
 create_clock -name clk_port -period $clk_period
-set_clock_latency $clk_tree [get_clocks clk]
-set_clock_latency -source $clk_tree [get_clocks clk_port]
 set_clock_uncertainty $clk_uncertainty [get_clocks {clk clk_port}]
 
 # Maximum port delays
@@ -37,14 +31,13 @@ set port_in_max 945
 # Minimum port delays
 # The hold uncertainty of a connection is covered once. A driver holds its
 # outputs at least 30 ps after its edge, just under the fastest flop's
-# clock-to-output at BC, and a receiver counts on those 30 ps. Hold is timed
-# at BC, where the tree takes about half its WC delay while the virtual clock
-# keeps its one latency. The output minimum delay takes up that difference:
-# with the tree at 360 ps at BC the driver's check asks for
-#   360 + d >= 720 - 380 + 50, so d >= 30 ps after its own edge
-# and its check at WC asks for nothing. Inputs are timed as written at WC and
-# with 360 ps to spare at BC.
-set port_out_min [expr {$clk_tree / 2 + 20}]
+# clock-to-output at BC, and its check asks for d >= 50 - 20 = 30 ps. A
+# receiver counts on those 30 ps. Hold is timed at BC, where the tree takes
+# about half its WC delay while the port clock keeps its one latency, so the
+# layout widens the output minimum delay by the tree's difference between the
+# corners (syn/pnr/port_clock.tcl). Inputs are then timed as written at WC and
+# with that difference to spare at BC.
+set port_out_min 20
 set port_in_min 30
 
 set_input_delay -max $port_in_max -clock clk_port [all_inputs -no_clocks]
