@@ -58,5 +58,10 @@ endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
+# The port clock takes the unit's own tree once it is built, so the repair
+# after the tree runs in the hook, after that step, rather than before it
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(BZ_ROOT)/syn/pnr/port_clock.tcl
+
 # Per-corner slacks and routing completeness for the check script
 export POST_FINAL_REPORT_TCL = $(BZ_ROOT)/syn/pnr/report.tcl
