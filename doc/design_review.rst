@@ -273,10 +273,13 @@ that the work on them turned up.
        an unregistered port and left thousands of picoseconds short.
      - serious
      - The H^H read is registered at both ports of the channel unit, and the
-       matched filter waits two more cycles per beat. A check script reads
-       the routed units' port reports and lists every connection that leaves
-       less than 150 ps for the wire. The connections it still lists are in
-       the README's known issues.
+       matched filter waits two more cycles per beat. The constraints now time
+       ports against the unit's own clock tree with budgets that compose: 945
+       ps before an input and 1,240 ps after an output, so a driver and a
+       receiver that both meet them leave 150 ps for the wire. A check script
+       reads the routed units' port reports and lists every connection that
+       leaves less than 150 ps for the wire. The connections it still lists
+       are in the README's known issues.
      - ``make budget-check`` on the routed units, and ``make test-top``,
        ``make measure-perf`` with the longer H^H read.
 
