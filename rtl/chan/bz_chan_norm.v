@@ -232,13 +232,18 @@ module bz_chan_norm (
     end
   end
 
-  // Round half up. The sum is registered ahead of the saturation, because
-  // the add and the saturation of the 35-bit distributed sums together do
-  // not fit one cycle after layout.
+  // Round half up, with the add split over two stages. Synthesis builds the
+  // increment as one ripple chain, which together with the saturation missed
+  // setup after layout. Stage 5 adds the one to the low half and keeps its
+  // carry, and stage 6 carries it into the high half and saturates.
+  localparam integer NORM_LOW_W = NORM_SH_W / 2;
+  localparam integer NORM_HIGH_W = NORM_SH_W - NORM_LOW_W;
   localparam integer NORM_RND_W = NORM_SH_W - 1;
 
   reg norm_valid_s5;
-  reg [NORM_RND_W-1:0] norm_rnd_s5[0:CHAN_NVAL-1];
+  reg [NORM_LOW_W-2:0] norm_low_s5[0:CHAN_NVAL-1];
+  reg [NORM_HIGH_W-1:0] norm_high_s5[0:CHAN_NVAL-1];
+  reg [CHAN_NVAL-1:0] norm_carry_s5;
   reg [BZ_GEXP_W-1:0] norm_exp_s5;
   reg [CHAN_K_W-1:0] norm_k_s5;
   reg [CHAN_GBUF_W-1:0] norm_gbuf_s5;
@@ -251,18 +256,22 @@ module bz_chan_norm (
     end
   end
 
-  reg [NORM_SH_W-1:0] norm_inc_s4[0:CHAN_NVAL-1];
+  reg [NORM_LOW_W:0] norm_low_sum_s4[0:CHAN_NVAL-1];
 
   always @(*) begin
     for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-      norm_inc_s4[idx] = norm_half_s4[idx] + {{(NORM_SH_W - 1) {1'b0}}, 1'b1};
+      norm_low_sum_s4[idx] = {1'b0, norm_half_s4[idx][NORM_LOW_W-1:0]} +
+          {{NORM_LOW_W{1'b0}}, 1'b1};
     end
   end
 
+  // Bit 0 of the sum is dropped by the halving
   always @(posedge clk) begin
     if (norm_valid_s4) begin
       for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-        norm_rnd_s5[idx] <= norm_inc_s4[idx][NORM_SH_W-1:1];
+        norm_low_s5[idx]   <= norm_low_sum_s4[idx][NORM_LOW_W-1:1];
+        norm_carry_s5[idx] <= norm_low_sum_s4[idx][NORM_LOW_W];
+        norm_high_s5[idx]  <= norm_half_s4[idx][NORM_SH_W-1:NORM_LOW_W];
       end
       norm_exp_s5  <= norm_exp_s4;
       norm_k_s5    <= norm_k_s4;
@@ -270,12 +279,17 @@ module bz_chan_norm (
     end
   end
 
-  // Saturate and pack the G word
+  // Carry, saturate and pack the G word
+  reg [NORM_HIGH_W-1:0] norm_high_sum_s5[0:CHAN_NVAL-1];
+  reg [NORM_RND_W-1:0] norm_rnd_s5[0:CHAN_NVAL-1];
   reg [BZ_MANT_W-1:0] norm_mant_s5[0:CHAN_NVAL-1];
   reg [BZ_G_W-1:0] norm_word_s5;
 
   always @(*) begin
     for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
+      norm_high_sum_s5[idx] = norm_high_s5[idx] +
+          {{(NORM_HIGH_W - 1) {1'b0}}, norm_carry_s5[idx]};
+      norm_rnd_s5[idx] = {norm_high_sum_s5[idx], norm_low_s5[idx]};
       norm_mant_s5[idx] = norm_sat({norm_rnd_s5[idx][NORM_RND_W-1], norm_rnd_s5[idx]});
     end
     norm_word_s5 = {BZ_G_W{1'b0}};
