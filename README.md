@@ -117,8 +117,8 @@ checks every LLR against the model and judges each target itself. The
 figures below and those of the slot switches are of the RTL with the H^H read
 registered at both ports of the channel unit, which made every latency two
 cycles longer than in release 1.0. They were measured again after the
-normalize path gained its rounding stage (commit 8ee5b23), and none of them
-changed.
+normalize path gained a stage for its rounding add (commit 3df9d55), and none
+of them changed.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
@@ -136,8 +136,8 @@ transforms never waited for the LLR FIFO.
 50 blocks in back-to-back slots of 4, 5 and 14 blocks, with the radio units'
 z frames paced at the block period: no radio-unit backpressure, solver busy
 89.6 %, worst latency 11,359 cycles from a block's last z beat (target
-12,000), every LLR as the model. The normalize path's rounding stage (commit
-8ee5b23) made the distributed latency one cycle longer. The runs with burst
+12,000), every LLR as the model. The normalize path's extra stage (commit
+3df9d55) made the distributed latency one cycle longer. The runs with burst
 and spread z frames gave worst latencies of 11,358 and 11,356 cycles before
 it, and 11,359 and 11,357 after it.
 
