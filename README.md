@@ -83,7 +83,7 @@ make pnr-ctrl                                 # layout of one unit, checked from
 make pnr-table                                # table of the finished layouts
 make budget-check                             # time left for the wires between routed units
 make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
-make gl                                       # synthesized central netlist: smoke case and reset from X
+make gl                                       # synthesized central and estimator netlists: smoke case and reset from X
 ```
 
 ## Measured results
@@ -262,6 +262,16 @@ TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
 the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
 of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
 
+`make gl` runs the estimator's netlist in the same way. `make synth-estimator`
+builds it as `make synth` builds the central one, and on commit f364c16 it
+gave the figures of `make synth-unit SYN_UNIT=bz_ce_top` (510,440 cells,
++100.9 ps at data pins). Started from X, the netlist leaves reset with
+s_pil_tready, m_chn_tvalid, PREADY, PSLVERR and the interrupt known for 400
+cycles (`gl-ce-reset`), and it passes the estimator testbench's `smoke` case,
+one slot at N = 64 whose 4,096 channel beats and status entry match the model
+(`gl-ce-smoke`). The smoke case runs 10,863 cycles in about one minute of CPU
+time and 1 GB of memory, and the reset run in about 11 seconds.
+
 
 ## Channel estimator
 
@@ -324,6 +334,7 @@ make coverage-ce formal-ce mutants-estimator
 make measure-ce-accuracy    # model against its double-precision twin
 make measure-ce-perf        # line-rate runs of the RTL
 make synth-unit SYN_UNIT=bz_ce_top
+make synth-estimator        # the estimator's netlist for make gl
 ```
 
 ### Measured results
