@@ -260,8 +260,7 @@ module bz_chan_norm (
 
   always @(*) begin
     for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-      norm_low_sum_s4[idx] = {1'b0, norm_half_s4[idx][NORM_LOW_W-1:0]} +
-          {{NORM_LOW_W{1'b0}}, 1'b1};
+      norm_low_sum_s4[idx] = {1'b0, norm_half_s4[idx][NORM_LOW_W-1:0]} + {{NORM_LOW_W{1'b0}}, 1'b1};
     end
   end
 
@@ -287,8 +286,7 @@ module bz_chan_norm (
 
   always @(*) begin
     for (idx = 0; idx < CHAN_NVAL; idx = idx + 1) begin
-      norm_high_sum_s5[idx] = norm_high_s5[idx] +
-          {{(NORM_HIGH_W - 1) {1'b0}}, norm_carry_s5[idx]};
+      norm_high_sum_s5[idx] = norm_high_s5[idx] + {{(NORM_HIGH_W - 1) {1'b0}}, norm_carry_s5[idx]};
       norm_rnd_s5[idx] = {norm_high_sum_s5[idx], norm_low_s5[idx]};
       norm_mant_s5[idx] = norm_sat({norm_rnd_s5[idx][NORM_RND_W-1], norm_rnd_s5[idx]});
     end
