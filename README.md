@@ -83,7 +83,7 @@ make pnr-ctrl                                 # layout of one unit, checked from
 make pnr-table                                # table of the finished layouts
 make budget-check                             # time left for the wires between routed units
 make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
-make gl                                       # synthesized central netlist: smoke case and reset from X
+make gl                                       # synthesized central and estimator netlists: smoke case and reset from X
 ```
 
 ## Measured results
@@ -117,8 +117,8 @@ checks every LLR against the model and judges each target itself. The
 figures below and those of the slot switches are of the RTL with the H^H read
 registered at both ports of the channel unit, which made every latency two
 cycles longer than in release 1.0. They were measured again after the
-normalize path gained its rounding stage (commit 8ee5b23), and none of them
-changed.
+normalize path gained a stage for its rounding add (commit 3df9d55), and none
+of them changed.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
@@ -136,8 +136,8 @@ transforms never waited for the LLR FIFO.
 50 blocks in back-to-back slots of 4, 5 and 14 blocks, with the radio units'
 z frames paced at the block period: no radio-unit backpressure, solver busy
 89.6 %, worst latency 11,359 cycles from a block's last z beat (target
-12,000), every LLR as the model. The normalize path's rounding stage (commit
-8ee5b23) made the distributed latency one cycle longer. The runs with burst
+12,000), every LLR as the model. The normalize path's extra stage (commit
+3df9d55) made the distributed latency one cycle longer. The runs with burst
 and spread z frames gave worst latencies of 11,358 and 11,356 cycles before
 it, and 11,359 and 11,357 after it.
 
@@ -262,6 +262,16 @@ TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
 the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
 of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
 
+`make gl` runs the estimator's netlist in the same way. `make synth-estimator`
+builds it as `make synth` builds the central one, and on commit f364c16 it
+gave the figures of `make synth-unit SYN_UNIT=bz_ce_top` (510,440 cells,
++100.9 ps at data pins). Started from X, the netlist leaves reset with
+s_pil_tready, m_chn_tvalid, PREADY, PSLVERR and the interrupt known for 400
+cycles (`gl-ce-reset`), and it passes the estimator testbench's `smoke` case,
+one slot at N = 64 whose 4,096 channel beats and status entry match the model
+(`gl-ce-smoke`). The smoke case runs 10,863 cycles in about one minute of CPU
+time and 1 GB of memory, and the reset run in about 11 seconds.
+
 
 ## Channel estimator
 
@@ -324,6 +334,7 @@ make coverage-ce formal-ce mutants-estimator
 make measure-ce-accuracy    # model against its double-precision twin
 make measure-ce-perf        # line-rate runs of the RTL
 make synth-unit SYN_UNIT=bz_ce_top
+make synth-estimator        # the estimator's netlist for make gl
 ```
 
 ### Measured results
