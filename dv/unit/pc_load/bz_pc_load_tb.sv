@@ -414,7 +414,10 @@ module bz_pc_load_tb;
     if (!rst_n) begin
       sym_slot_ready <= 1'b0;
     end else begin
-      sym_slot_ready <= ($urandom_range(0, 99) >= sym_stall_pct);
+      // Like the symbols unit, the next record is taken once the slot
+      // before has been released
+      sym_slot_ready <= ($urandom_range(0, 99) >= sym_stall_pct) && (rec_got == use_slot) &&
+          !(ld_slot_valid && sym_slot_ready);
       if (ld_slot_valid && sym_slot_ready) begin
         if (rec_got >= n_rec) begin
           fail("slot record beyond those expected");
@@ -498,6 +501,27 @@ module bz_pc_load_tb;
     end
   end
 
+  // Corners reached
+  int cov_slotq_full = 0;
+  int cov_tokq_full = 0;
+  int cov_words_held = 0;
+  int cov_pow_turn = 0;
+  int cov_skip_release = 0;
+  int cov_erase_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!u_dut.ld_slotq_in_ready) cov_slotq_full <= cov_slotq_full + 1;
+      if (!u_dut.ld_tokq_in_ready) cov_tokq_full <= cov_tokq_full + 1;
+      if (u_dut.ld_ctok_q == 2) cov_words_held <= cov_words_held + 1;
+      if (u_dut.ld_pow_turn_q && pow_h_req && ld_h_gnt) cov_pow_turn <= cov_pow_turn + 1;
+      if (ant_use_done != '0 && !u_dut.ld_use_owned) cov_skip_release <= cov_skip_release + 1;
+      if (u_dut.ld_erase && (u_dut.ld_gram_busy || u_dut.ld_norm_busy)) begin
+        cov_erase_in_flight <= cov_erase_in_flight + 1;
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -532,6 +556,13 @@ module bz_pc_load_tb;
     end
     if (u_dut.ld_prep_q != '0 || u_dut.ld_use_q != '0) fail("a pair is still busy at the end");
     if (rate_mode && stalls_mid != 0) fail($sformatf("%0d stalls inside packets", stalls_mid));
+    if ($test$plusargs("expect_full") && (cov_slotq_full == 0 || cov_tokq_full == 0)) begin
+      fail("the record and token queues were never full");
+    end
+    $display(
+        "[tb] cycles with the record queue full %0d, token queue full %0d, two Gram words held %0d; power grants after a yielded row %0d; skipped releases %0d; erases with Gram sums in flight %0d",
+        cov_slotq_full, cov_tokq_full, cov_words_held, cov_pow_turn, cov_skip_release,
+        cov_erase_in_flight);
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin

@@ -149,6 +149,14 @@ def add_ahead(w, rng, skip, n):
     add_loaded(w, rng, n)
 
 
+def add_ahead_erased(w, rng, skip):
+    """A one-beat packet ahead by skip, which then erases its own slot."""
+    for _ in range(skip):
+        add_skipped(w, rng, 64)
+    w.errors += 1
+    add_erased(w, rng, 64, 1, 0)
+
+
 def scenario(name, rng):
     w = Writer()
     if name == "basic":
@@ -176,6 +184,24 @@ def scenario(name, rng):
         add_behind(w, rng, 2, 3)
         add_ahead(w, rng, 1, 64)
         add_loaded(w, rng, 64)
+        # Erases a few beats after a subcarrier's last beat, with its sums
+        # still in the Gram engine, and on a subcarrier's last beat
+        add_erased(w, rng, 64, 64 * 5 + 5, 64 * 5 + 4)
+        add_erased(w, rng, 64, 64 * 4, 64 * 4 - 1)
+        add_loaded(w, rng, 64)
+        add_erased(w, rng, 128, 64 * 9 + 12, 64 * 9 + 11)
+        add_loaded(w, rng, 64)
+    elif name == "crowd":
+        # Many slots ended at once behind a slow symbols unit
+        for _ in range(5):
+            add_ahead_erased(w, rng, 3)
+        for _ in range(3):
+            for _ in range(3):
+                add_erased(w, rng, 64, 1, 0)
+            add_ahead(w, rng, 3, 64)
+            add_ahead(w, rng, 3, 64)
+            add_behind(w, rng, 2, 2)
+            add_erased(w, rng, 64, 130, 129)
     elif name == "random":
         for _ in range(24):
             pick = rng.random()
