@@ -385,7 +385,7 @@ bind bz_pc_load bz_pc_load_chk u_bz_pc_load_chk (
     .cwq_in_ready(ld_cwq_in_ready),
     .cwq_pop(ld_cwq_out_ready),
     .cwq_valid(ld_cwq_valid),
-    .slot_push(ld_slot_end),
+    .slot_push(ld_rec_push_q),
     .slotq_in_ready(ld_slotq_in_ready),
     .complete(ld_complete),
     .ctok(ld_ctok_q),

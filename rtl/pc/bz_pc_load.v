@@ -163,7 +163,7 @@ module bz_pc_load (
   wire ld_tokq_valid;
   wire [LD_TOKQ_W-1:0] ld_tokq_head;
   wire ld_cwq_valid;
-  wire ld_slotq_in_ready;
+  wire ld_slotq_room;
   reg [LD_CWQ_AW:0] ld_ctok_q;
   wire ld_ledger_room;
 
@@ -176,9 +176,8 @@ module bz_pc_load (
 
   // A subcarrier starts only with room for its token and its Gram word
   wire ld_start_ok = ld_tokq_in_ready && (ld_ctok_q < LD_CTOK_MAX);
-  wire ld_head_ok = ctl_desc_valid && ld_free_any && ld_start_ok && ld_slotq_in_ready &&
-      ld_ledger_room;
-  wire ld_skip_ok = ld_tokq_in_ready && ld_slotq_in_ready && ld_ledger_room && ctl_desc_valid;
+  wire ld_head_ok = ctl_desc_valid && ld_free_any && ld_start_ok && ld_slotq_room && ld_ledger_room;
+  wire ld_skip_ok = ld_tokq_in_ready && ld_slotq_room && ld_ledger_room && ctl_desc_valid;
   wire ld_in_head = (ld_state_q == LD_HEAD);
   wire ld_in_data = (ld_state_q == LD_DATA);
 
@@ -410,7 +409,6 @@ module bz_pc_load (
   // Ready and valid tell all the framer needs of the queues
   wire [LD_TOKQ_AW:0] ld_tokq_level;
   wire [LD_CWQ_AW:0] ld_cwq_level;
-  wire [LD_SLOTQ_AW:0] ld_slotq_level;
   wire ld_cwq_in_ready;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -633,6 +631,34 @@ module bz_pc_load (
     end
   end
 
+  // The record enters its queue a cycle after the slot ends, which takes the
+  // queue's write off the path from the stream's tag
+  reg ld_rec_push_q;
+  reg [PC_SLOT_W-1:0] ld_rec_q;
+  wire [LD_SLOTQ_AW:0] ld_slotq_level;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The level tells the room, the checker asserts each push against this
+  wire ld_slotq_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ld_slotq_room = (ld_slotq_level + {{LD_SLOTQ_AW{1'b0}}, ld_rec_push_q}) <
+      LD_SLOTQ_DEPTH[LD_SLOTQ_AW:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_rec_push_q <= 1'b0;
+    end else begin
+      ld_rec_push_q <= ld_slot_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_slot_end) begin
+      ld_rec_q <= ld_rec;
+    end
+  end
+
   bz_fifo #(
       .WIDTH (PC_SLOT_W),
       .DEPTH (LD_SLOTQ_DEPTH),
@@ -640,9 +666,9 @@ module bz_pc_load (
   ) u_slotq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (ld_slot_end),
+      .fifo_in_valid (ld_rec_push_q),
       .fifo_in_ready (ld_slotq_in_ready),
-      .fifo_in_data  (ld_rec),
+      .fifo_in_data  (ld_rec_q),
       .fifo_out_valid(ld_slot_valid),
       .fifo_out_ready(sym_slot_ready),
       .fifo_out_data (ld_slot),
