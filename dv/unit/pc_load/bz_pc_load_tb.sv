@@ -218,6 +218,7 @@ module bz_pc_load_tb;
   // Channel source
   int beat_idx = 0;
   int stalls_mid = 0;
+  int stalls_first = 0;
   bit in_packet = 0;
 
   always @(posedge clk) begin
@@ -229,6 +230,11 @@ module bz_pc_load_tb;
         beat_idx  <= beat_idx + 1;
       end
       if (s_chn_tvalid && !s_chn_tready && in_packet) stalls_mid <= stalls_mid + 1;
+      // A first beat of the expected tag waits only for its descriptor or a pair
+      if (s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
+          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any) begin
+        stalls_first <= stalls_first + 1;
+      end
       if (!s_chn_tvalid || s_chn_tready) begin
         automatic int next = beat_idx + ((s_chn_tvalid && s_chn_tready) ? 1 : 0);
         if (next < beat_data.size() && ($urandom_range(0, 99) >= gap_pct)) begin
@@ -556,6 +562,10 @@ module bz_pc_load_tb;
     end
     if (u_dut.ld_prep_q != '0 || u_dut.ld_use_q != '0) fail("a pair is still busy at the end");
     if (rate_mode && stalls_mid != 0) fail($sformatf("%0d stalls inside packets", stalls_mid));
+    if (rate_mode && stalls_first != 0) begin
+      fail($sformatf("%0d stalls of a first beat with its descriptor queued and a pair free",
+                     stalls_first));
+    end
     if ($test$plusargs("expect_full") && (cov_slotq_full == 0 || cov_tokq_full == 0)) begin
       fail("the record and token queues were never full");
     end
