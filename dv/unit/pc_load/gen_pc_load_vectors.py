@@ -87,9 +87,11 @@ def gram_of(h_re, h_im, mask, alpha):
     return arith.gram(k_re, k_im, mask, alpha)
 
 
-def add_loaded(w, rng, n, style="random"):
-    mask = int(rng.integers(0, 256)) if rng.random() < 0.6 else 0xFF
-    alpha = int(rng.choice([0, 1, int(rng.integers(0, 1 << 24)), (1 << 24) - 1]))
+def add_loaded(w, rng, n, style="random", mask=None, alpha=None):
+    if mask is None:
+        mask = int(rng.integers(0, 256)) if rng.random() < 0.6 else 0xFF
+    if alpha is None:
+        alpha = int(rng.choice([0, 1, int(rng.integers(0, 1 << 24)), (1 << 24) - 1]))
     blocks = int(rng.integers(1, 15))
     h_re, h_im, beats = slot_beats(rng, n, style)
     g = gram_of(h_re, h_im, mask, alpha)
@@ -164,6 +166,10 @@ def scenario(name, rng):
         add_loaded(w, rng, 64, "edge")
         for _ in range(4):
             add_loaded(w, rng, 64)
+        # No active user, one active user, and the largest alpha on weak users
+        add_loaded(w, rng, 64, mask=0x00)
+        add_loaded(w, rng, 64, mask=0x20, alpha=0)
+        add_loaded(w, rng, 64, mask=0x0F, alpha=(1 << 24) - 1)
         add_loaded(w, rng, 128)
         add_loaded(w, rng, 256)
     elif name == "errors":
