@@ -129,7 +129,11 @@ length and erases its slot, which is the intended outcome. A packet that is
 ahead waits until the descriptor of its tag is queued.
 
 ``s_chn_tready`` is high when the internal reset has released, a descriptor
-is queued for the packet's slot, and a plane pair is free. A pair is free
+is queued for the packet's slot, a plane pair is free and the inverse can
+take the next subcarrier. The last condition only bites while the power unit
+runs a slot's beta step, which takes no new subcarriers for up to about 300
+cycles, so a channel packet that follows the slot before it directly can see
+``s_chn_tready`` low for that long. A pair is free
 when no slot owns it. A slot owns its pair from its first channel beat until
 its last block has left ``m_ant`` (or it is ended early or erased) and no
 unit holds work of the slot. A packet being discarded moves at one beat per
