@@ -193,6 +193,11 @@ module bz_pc_tb;
   int      status_read = 0;
   bit      blocks_done_known = 1;
   int      commits_pending = 0;
+  int      commits_started = 0;
+  int      beta_plan              [$];
+  int      beta_record            [int];
+  string   plan_path;
+  string   record_path;
   process  commit_processes       [$];
   logic [7:0] irq_enable = 8'h00;
   bit      status_hold = 0;
@@ -562,13 +567,15 @@ module bz_pc_tb;
   endtask
 
   // The commit lands OFFSET cycles after the first cycle of the beta step of
-  // TAG (0: in that cycle, -1: the cycle before). The step's start is placed
-  // at the distance from the slot's last channel beat to its step start that
-  // the slot before showed. Without the DUT's busy flag the commit is placed
-  // 100 cycles before the status entry of the slot before showed, inside the
-  // step. LIMIT_STATE is read at once and must show the commit held exactly
-  // when it landed in the step.
-  task automatic commit_sync(input int tag, input int offset);
+  // TAG (0: in that cycle, -1: the cycle before). The step's start cannot be
+  // told ahead from the ports, and its distance from the slot's last channel
+  // beat varies with the loader's traffic, so the start comes from the plan
+  // of an earlier run of the same case (+beta_plan), which the DUT's busy
+  // flag recorded (+beta_record). Without a plan the distance the slot before
+  // showed is used, and without the busy flag the commit is placed 100 cycles
+  // before the status entry of the slot before showed. LIMIT_STATE is read at
+  // once and must show the commit held exactly when it landed in the step.
+  task automatic commit_sync(input int tag, input int offset, input int index);
     int target;
     int lead;
     logic [31:0] value;
@@ -579,9 +586,13 @@ module bz_pc_tb;
     `else
     lead = beta_latency_max - 100;
     `endif
-    check(lead > BetaSetupLead, $sformatf(
-          "commit at the beta step of tag %0d: no earlier slot gave the step's start", tag));
-    target = chn_end[tag] + lead + offset;
+    if (index < beta_plan.size()) begin
+      target = beta_plan[index] + offset;
+    end else begin
+      check(lead > BetaSetupLead, $sformatf(
+            "commit at the beta step of tag %0d: no earlier slot gave the step's start", tag));
+      target = chn_end[tag] + lead + offset;
+    end
     while (cycle < target - BetaSetupLead - 16) @(posedge clk);
     while (apb_busy) @(posedge clk);
     apb_busy = 1;
@@ -589,10 +600,12 @@ module bz_pc_tb;
     u_apb.write(RegLimitCommit, 32'h1, err);
     u_apb.read(RegLimitState, value, err);
     apb_busy = 0;
-    $display("[tb] case %s: commit for the beta step of tag %0d aimed at cycle %0d%s", case_name,
-             tag, target, value[0] ? ", held by the running step" : ", not held");
+    $display("[tb] case %s: commit for the beta step of tag %0d aimed at cycle %0d%s%s", case_name,
+             tag, target, index < beta_plan.size() ? " by the plan" : "",
+             value[0] ? ", held by the running step" : ", not held");
     `ifdef PC_TB_BETA_BUSY
     while (beta_start_cycle[tag] < chn_end[tag]) @(posedge clk);
+    beta_record[index] = beta_start_cycle[tag];
     $display("[tb] case %s: beta step of tag %0d started at cycle %0d, the commit landed %0d cycles after",
              case_name, tag, beta_start_cycle[tag], target - beta_start_cycle[tag]);
     check(target - beta_start_cycle[tag] == offset, $sformatf(
@@ -606,15 +619,38 @@ module bz_pc_tb;
   // A commit_sync line comes before the slot's channel, so the commit waits
   // in a process of its own while the script goes on.
   task automatic start_commit(input int tag, input int offset);
+    int index;
+    index = commits_started++;
     commits_pending++;
     fork
       begin
         commit_processes.push_back(process::self());
-        commit_sync(tag, offset);
+        commit_sync(tag, offset, index);
         commits_pending--;
       end
     join_none
     #0;
+  endtask
+
+  // Plan and record: one line per commit_sync in script order, the cycle its
+  // beta step started
+  task automatic load_plan(input string path);
+    int fd;
+    int start;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d\n", start) == 1) beta_plan.push_back(start);
+    $fclose(fd);
+  endtask
+
+  task automatic save_record(input string path);
+    int fd;
+    if (commits_started == 0) return;
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "[tb] cannot write %s", path);
+    for (int i = 0; i < commits_started; i++)
+      $fdisplay(fd, "%0d", beta_record.exists(i) ? beta_record[i] : -1);
+    $fclose(fd);
   endtask
 
   task automatic stop_commits();
@@ -902,6 +938,8 @@ module bz_pc_tb;
     void'($value$plusargs("max_ant_latency=%d", max_ant_latency));
     void'($value$plusargs("max_sym_stall=%d", max_sym_stall));
     check_gap = $test$plusargs("check_gap");
+    if ($value$plusargs("beta_plan=%s", plan_path)) load_plan(plan_path);
+    if (!$value$plusargs("beta_record=%s", record_path)) record_path = "";
     if (sink_mode == "ready") ready_pct = 100;
 
     load_script({case_dir, "/script.txt"});
@@ -989,6 +1027,7 @@ module bz_pc_tb;
         "[tb] case %s: %0d cycles, %0d pushes, %0d channel beats, %0d symbol beats, %0d antenna beats, %0d status entries, %0d bound checks, %0d checks, %0d resets, %0d sink stall cycles",
         case_name, cycle, pushes, u_chn.beats_sent, u_sym.beats_sent, u_sb.ant_seen, u_sb.stat_seen,
         u_sb.bound_checks, checks, resets, u_sink.stall_cycles);
+    if (record_path != "") save_record(record_path);
     u_dut.u_pc_top_chk.report_coverage(case_name);
     errors += u_sb.errors + u_dut.u_pc_top_chk.failures;
     if (errors == 0) $display("[tb] case %s: PASSED", case_name);

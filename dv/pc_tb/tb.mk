@@ -64,14 +64,28 @@ pc_run_args = +case_dir=$(PC_TB_CASES_DIR)/$(pc_case) +case=$(pc_case) +sink=$(p
 	$(if $(pc_sink_forced),,$(PC_TB_ARGS_$(pc_case))) $(PC_TB_DEFINES)
 
 # One simulation from a random initial state. The run passes when the
-# simulator exits 0 and the testbench printed its PASSED line.
+# simulator exits 0 and the testbench printed its PASSED line. A case with
+# synchronized commits runs again with the beta-step starts the run before
+# recorded, until the starts it aims at are the ones it sees (at most
+# PC_PLAN_PASSES runs), because the starts cannot be told ahead at the ports.
+PC_PLAN_PASSES ?= 4
+
 $(PC_TB_BUILD)/runs/%.result: pc-tb-force | $(PC_TB_STAMPS)
 	@mkdir -p $(@D)
-	@if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
-	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args)) \
-	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log); \
-	then echo PASS > $@; else echo FAIL > $@; fi; \
-	echo "$$(cat $@) $*"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
+	@rm -f $(@:.result=.plan) $(@:.result=.record); \
+	run=1; \
+	while :; do \
+	  ok=0; \
+	  if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
+	    $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args) \
+	      +beta_plan=$(@:.result=.plan) +beta_record=$(@:.result=.record)) \
+	    > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log); then ok=1; fi; \
+	  if [ ! -s $(@:.result=.record) ] || cmp -s $(@:.result=.plan) $(@:.result=.record) || \
+	    [ $$run -ge $(PC_PLAN_PASSES) ]; then break; fi; \
+	  mv $(@:.result=.record) $(@:.result=.plan); run=$$((run + 1)); \
+	done; \
+	if [ $$ok -eq 1 ]; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$$(cat $@) $*$$([ $$run -gt 1 ] && echo " ($$run runs to place the commits)")"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
 
 pc_judge = pass=0; fail=0; \
 	for r in $(1); do \
