@@ -87,8 +87,10 @@ module bz_pc_tb_src #(
   endtask
 
   // Beat i of a packet of COUNT beats is due CYCLES * i / COUNT cycles after
-  // the packet starts, and the next packet starts CYCLES after it. A stalled
-  // beat delays only itself.
+  // the packet's first beat moved, and the next packet starts CYCLES after
+  // that. A stalled beat delays only itself. Counting from the first beat
+  // keeps a block that waited (for its slot's beta) at the line rate instead
+  // of sending its late beats in one burst.
   function automatic int due_cycle(input int beat);
     if (packet_cycles <= 0 || packet_count <= 0) return 0;
     return int'((longint'(packet_cycles) * longint'(beat)) / longint'(packet_count));
@@ -177,7 +179,7 @@ module bz_pc_tb_src #(
       idle();
     end else begin
       if (active) begin
-        packet_age++;
+        if (packet_sent > 0) packet_age++;
         if (tvalid && !tready) begin
           stall_cycles++;
           if (packet_sent == 0) first_stall_cycles++;

@@ -2,9 +2,9 @@
 # (N + N/8) x 15.625 cycles, a channel source that is always valid and a ready
 # sink, 50 blocks in six-block slots at each N, then N growing and shrinking
 # between slots. Every beat is still checked against the model. The status
-# FIFO is polled back to back, so beta latency is measured to within the
-# length of one poll (two cycles) from the last channel beat to the poll that
-# first shows the slot's entry.
+# FIFO is polled with one idle cycle between reads, so beta latency, from the
+# slot's last channel beat to the poll that first shows its entry, is at most
+# three cycles late.
 
 PC_PERF_CASES := rate_n64 rate_n128 rate_n256 n_change
 PC_PERF_TARGET := +status_poll=0 +max_beta_latency=1500 +max_ant_latency=150
