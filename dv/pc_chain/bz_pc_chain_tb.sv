@@ -259,6 +259,9 @@ module bz_pc_chain_tb;
   int    pc_pushes = 0;
   bit    ce_busy = 0;
   bit    pc_busy = 0;
+  bit    readers_stop = 0;
+  bit    ce_reading = 0;
+  bit    pc_reading = 0;
   bit    case_done = 0;
 
   task automatic check(input bit condition, input string text);
@@ -381,11 +384,14 @@ module bz_pc_chain_tb;
     logic [31:0] value;
     forever begin
       repeat (PollGap) @(posedge clk);
+      if (readers_stop) continue;
+      ce_reading = 1;
       ce_read(CE_R_STATUS, value);
       if (value[CE_F_STAT_VALID_BIT]) begin
         u_link_sb.status_entry(value);
         ce_write(CE_R_STATUS_POP, 32'h1);
       end else check(value == 32'h0, $sformatf("estimator STATUS reads %08h while empty", value));
+      ce_reading = 0;
     end
   endtask
 
@@ -394,12 +400,15 @@ module bz_pc_chain_tb;
     logic [31:0] beta;
     forever begin
       repeat (PollGap) @(posedge clk);
+      if (readers_stop) continue;
+      pc_reading = 1;
       pc_read(PC_R_STATUS, value);
       if (value[PC_F_STAT_VALID_BIT]) begin
         pc_read(PC_R_STATUS_BETA, beta);
         u_sb.status_entry(value, beta);
         pc_write(PC_R_STATUS_POP, 32'h1);
       end else check(value == 32'h0, $sformatf("precoder STATUS reads %08h while empty", value));
+      pc_reading = 0;
     end
   endtask
 
@@ -462,6 +471,10 @@ module bz_pc_chain_tb;
       endcase
       pc++;
     end
+
+    // the readers finish their access before the run ends
+    readers_stop = 1;
+    while (ce_reading || pc_reading) @(posedge clk);
     case_done = 1;
   endtask
 
@@ -540,10 +553,6 @@ module bz_pc_chain_tb;
       watchdog();
     join_any
     disable main_run;
-    u_ce_apb.abort();
-    u_pc_apb.abort();
-    ce_busy = 0;
-    pc_busy = 0;
 
     if (case_done) begin
       repeat (DrainSettle) @(posedge clk);
