@@ -46,7 +46,7 @@ elab-precoder:
 	$(SYNTH_LINT) --top bz_pc_top -f rtl/precoder.f
 
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain test-pc-model test-pc-top
+TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain test-pc-model test-pc-top test-pc-chain
 test: $(TEST_TARGETS)
 
 include dv/model/model.mk
@@ -67,6 +67,7 @@ include dv/ce_chain/chain.mk
 include dv/pc_model/model.mk
 include dv/pc_tb/tb.mk
 include dv/pc_tb/perf.mk
+include dv/pc_chain/chain.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
