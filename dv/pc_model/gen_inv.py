@@ -18,14 +18,19 @@ KINDS = ("random", "near_singular", "weak_alpha0", "masked")
 PER_CHANNEL = 8
 
 
-def draw(rng, kind):
+def draw(rng, kind, index):
     """One channel of 64 subcarriers, its mask and alpha."""
     mask = 0xFF
     alpha = CH.alpha_for(float(rng.choice([0.0, 10.0, 20.0, 30.0, 40.0])))
     kw = dict(spread_db=float(rng.uniform(0.0, 20.0)), paths=int(rng.integers(1, 8)))
     if kind == "near_singular":
-        kw["near_singular"] = float(10 ** rng.uniform(-2.7, -0.5))
-        alpha = int(rng.choice([0, alpha]))
+        # every other one close enough to clamp pivots
+        if index % 2:
+            kw["near_singular"] = float(10 ** rng.uniform(-3.0, -2.4))
+            alpha = 0
+        else:
+            kw["near_singular"] = float(10 ** rng.uniform(-2.4, -0.5))
+            alpha = int(rng.choice([0, alpha]))
     elif kind == "weak_alpha0":
         kw = dict(user_db=[0.0] * 8, paths=kw["paths"])
         kw["user_db"][int(rng.integers(0, 8))] = -20.0
@@ -42,8 +47,9 @@ def vectors(count, seed):
     rng = np.random.default_rng(seed)
     ins, outs = [], []
     while len(ins) < count:
-        kind = KINDS[(len(ins) // PER_CHANNEL) % len(KINDS)]
-        ch, mask, alpha = draw(rng, kind)
+        channel = len(ins) // PER_CHANNEL
+        kind = KINDS[channel % len(KINDS)]
+        ch, mask, alpha = draw(rng, kind, channel // len(KINDS))
         h_re, h_im = A.layout(ch.h_re, ch.h_im)
         pick = np.sort(rng.choice(64, PER_CHANNEL, replace=False))
         g = A.gram(h_re[pick], h_im[pick], mask, alpha)
