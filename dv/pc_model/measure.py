@@ -66,6 +66,7 @@ def run_point(point, slots, blocks, seed):
     saturated = 0
     clamps = 0
     sym_power = 0.0
+    limiting_power = []
     received = []
     for _ in range(slots):
         ch = CH.Channel(rng, n, spread_db=point["spread"], user_db=point["user_db"])
@@ -79,6 +80,7 @@ def run_point(point, slots, blocks, seed):
         clamps += slot.clamps
         h = np.transpose(ch.h_true, (2, 0, 1))
         ys_m, ys_t, ss = [], [], []
+        slot_power = 0.0
         for _ in range(blocks):
             s_re, s_im = CH.qam(rng, (n, F.NUSR))
             s = np.where(act[None, :], s_re + 1j * s_im, 0)
@@ -87,6 +89,7 @@ def run_point(point, slots, blocks, seed):
             xm = x_re + 1j * x_im
             xt = T.precode(twin, s_re + 1j * s_im, point["mask"])
             power += (np.abs(xm) ** 2).sum(axis=0)
+            slot_power += (np.abs(xm[:, slot.beta["c"]]) ** 2).sum()
             limit_sum += np.asarray(limits, dtype=float) * F.LIMIT_UNIT * n
             tx_twin += (np.abs(xt) ** 2).sum()
             sym_power += (np.abs(s[:, act]) ** 2).sum()
@@ -95,6 +98,7 @@ def run_point(point, slots, blocks, seed):
             ss.append(s)
             count += n
         received.append((np.concatenate(ys_m), np.concatenate(ys_t), np.concatenate(ss)))
+        limiting_power.append(slot_power / (blocks * n * limits[slot.beta["c"]] * F.LIMIT_UNIT))
     # the point's noise: a user at the channel level over the twin's transmit power
     noise = (tx_twin / count) * CH.LEVEL ** 2 / 10 ** (point["snr"] / 10)
     for y_m, y_t, s in received:
@@ -108,7 +112,8 @@ def run_point(point, slots, blocks, seed):
         sinr_t = 10 * np.log10(sums["sig_t"] / (sums["err_t"] + count * noise))
     return dict(point, sinr_m=sinr_m[act], sinr_t=sinr_t[act], power_ratio=power / limit_sum, bound_ok=bound_ok,
                 limiting_min=limiting_min, steps=steps, saturated=saturated, clamps=clamps, slots=slots,
-                blocks=slots * blocks, sym_ratio=sym_power / (count * act.sum() * F.S_REF))
+                blocks=slots * blocks, sym_ratio=sym_power / (count * act.sum() * F.S_REF),
+                limiting_power=float(np.mean(limiting_power)))
 
 
 def judge(result):
@@ -156,12 +161,13 @@ def main(argv=None):
          % (args.slots, args.blocks, CH.LEVEL))
     emit("limits spread over 3 dB below 1024. SINR per user at the receivers over the double channel, the model's")
     emit("16-bit output or the twin's float output, and the point's noise. Diff is the worst user's model minus twin.")
-    emit("Limiting is the least beta^2 S_ref p_c / P_c over the slots, power the largest measured mean output")
-    emit("power of an antenna over its limit.")
+    emit("Limit is the least beta^2 S_ref p_c / P_c over the slots, pwr the largest measured mean output power")
+    emit("of an antenna over the point's blocks against its limit, lim the measured power of each slot's limiting")
+    emit("antenna against its limit, mean over the slots.")
     emit("")
-    head = "%4s %4s %-10s | %7s %7s %7s | %7s | %6s %7s %5s %5s %5s %6s | %s" % (
-        "N", "SNR", "users", "model", "twin", "worst", "diff", "bound", "limit%", "pwr%", "steps", "clamp", "sat",
-        "result")
+    head = "%4s %4s %-10s | %7s %7s %7s | %7s | %6s %7s %5s %5s %5s %5s %6s | %s" % (
+        "N", "SNR", "users", "model", "twin", "worst", "diff", "bound", "limit%", "pwr%", "lim%", "steps", "clamp",
+        "sat", "result")
     emit(head)
 
     failed = []
@@ -187,11 +193,11 @@ def main(argv=None):
                 worst_diff = max(worst_diff, abs(worst))
             worst_limiting = min(worst_limiting, result["limiting_min"])
             worst_power = max(worst_power, float(np.max(result["power_ratio"])))
-            emit("%s | %7.3f %7.3f %7.3f | %7.4f | %6s %7.3f %5.1f %5d %5d %6d | %s" % (
+            emit("%s | %7.3f %7.3f %7.3f | %7.4f | %6s %7.3f %5.1f %5.1f %5d %5d %6d | %s" % (
                 label, np.mean(result["sinr_m"]), np.mean(result["sinr_t"]), np.min(result["sinr_m"]), worst,
                 "exact" if result["bound_ok"] else "FAIL", 100 * result["limiting_min"],
-                100 * np.max(result["power_ratio"]), result["steps"], result["clamps"], result["saturated"],
-                "pass" if ok else "FAIL " + why))
+                100 * np.max(result["power_ratio"]), 100 * result["limiting_power"], result["steps"],
+                result["clamps"], result["saturated"], "pass" if ok else "FAIL " + why))
 
     emit("")
     emit("Worst SINR difference %.4f dB (limit %.2f), least limiting antenna %.3f %% (limit %.0f %%),"
