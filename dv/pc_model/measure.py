@@ -130,7 +130,7 @@ def judge(result):
         misses.append("bound")
     if result["limiting_min"] < LIMITING_MIN:
         misses.append("limiting")
-    if result["power_ratio"].max() > POWER_MARGIN:
+    if result["power_ratio"].max() > POWER_MARGIN or result["limiting_power"] > POWER_MARGIN:
         misses.append("power")
     return worst, not misses, " ".join(misses)
 
@@ -174,6 +174,7 @@ def main(argv=None):
     worst_diff = 0.0
     worst_limiting = 1.0
     worst_power = 0.0
+    worst_limiting_power = 0.0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_point, p, args.slots, args.blocks, args.seed) for p in points]
         for point, future in zip(points, futures):
@@ -193,6 +194,7 @@ def main(argv=None):
                 worst_diff = max(worst_diff, abs(worst))
             worst_limiting = min(worst_limiting, result["limiting_min"])
             worst_power = max(worst_power, float(np.max(result["power_ratio"])))
+            worst_limiting_power = max(worst_limiting_power, result["limiting_power"])
             emit("%s | %7.3f %7.3f %7.3f | %7.4f | %6s %7.3f %5.1f %5.1f %5d %5d %6d | %s" % (
                 label, np.mean(result["sinr_m"]), np.mean(result["sinr_t"]), np.min(result["sinr_m"]), worst,
                 "exact" if result["bound_ok"] else "FAIL", 100 * result["limiting_min"],
@@ -202,7 +204,8 @@ def main(argv=None):
     emit("")
     emit("Worst SINR difference %.4f dB (limit %.2f), least limiting antenna %.3f %% (limit %.0f %%),"
          % (worst_diff, SINR_TARGET_DB, 100 * worst_limiting, 100 * LIMITING_MIN))
-    emit("largest antenna mean power %.2f %% of its limit (limit %.0f %%)" % (100 * worst_power, 100 * POWER_MARGIN))
+    emit("largest antenna mean power %.2f %% of its limit, limiting antennas %.2f %% (limit %.0f %%)"
+         % (100 * worst_power, 100 * worst_limiting_power, 100 * POWER_MARGIN))
     emit("Run time %.0f s" % (time.time() - start))
     if failed:
         emit("FAIL: %d of %d points missed: %s" % (len(failed), len(points),

@@ -152,6 +152,10 @@ class Precoder:
             return self.committed[(addr - F.R_LIMIT_CUR) // 4], 0
         return 0, 1
 
+    def irq(self):
+        """Level of the irq output once settled."""
+        return int(bool(self.read(F.R_IRQ_STATUS)[0] & self.irq_enable))
+
     def write(self, addr, value):
         """Register write. Returns the expected PSLVERR."""
         if addr == F.R_DESC_SIZE:
