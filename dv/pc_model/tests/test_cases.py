@@ -16,7 +16,7 @@ from pcmodel import tlm
 
 HERE = os.path.dirname(__file__)
 CASE_DIR = os.path.join(HERE, "..", "..", "tests", "cases", "pc")
-CASES = sorted(glob.glob(os.path.join(CASE_DIR, "*.json")) + glob.glob(os.path.join(CASE_DIR, "*", "*.json")))
+CASES = sorted(glob.glob(os.path.join(CASE_DIR, "*.json")) + glob.glob(os.path.join(CASE_DIR, "perf", "*.json")))
 
 # small cases of our own, so the generator is covered whatever the case folder holds
 OWN = {

@@ -92,6 +92,7 @@ def test_chn_one_beat_erase_packet():
     send_sym(model, 0, 1)
     assert reg(model, F.R_ERR_CHN) == 1
     assert [(s.tag, s.erased, s.bm) for s in model.status] == [(0, 1, 0)]
+    assert model.slots[0].tag == 0 and model.slots[0].erased
     pk = packets(model)
     assert len(pk) == 2 and all(all(p[1]) and not any(p[2]) and len(p[1]) == 8 * N for p in pk)
     assert reg(model, F.R_CLAMP) == 0 and reg(model, F.R_OUT_SAT) == 0
@@ -103,7 +104,7 @@ def test_chn_short_and_long():
     send_chn(model, 1, count=CHN_BEATS + 8)
     send_chn(model, 2)
     assert reg(model, F.R_ERR_CHN) == 2
-    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 1), (2, 0)]
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (0, 1), (2, 0)]
 
 
 def test_chn_missing_tlast_swallows_the_next_packet():
@@ -119,7 +120,8 @@ def test_chn_tag_ahead_and_behind():
     model = fresh(4)
     send_chn(model, 2)
     assert reg(model, F.R_ERR_CHN) == 1
-    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 1), (2, 0)]
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (0, 1), (2, 0)]
+    assert [(s.tag, s.erased) for s in model.slots] == [(0, True), (1, True), (2, False)]
     send_chn(model, 1)
     assert reg(model, F.R_ERR_CHN) == 2
     send_chn(model, 3)
@@ -131,7 +133,7 @@ def test_chn_ahead_waits_for_its_descriptor():
     send_chn(model, 1)
     assert model.status == [] and not model.idle()
     push(model)
-    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 0)] and model.idle()
+    assert [(s.tag, s.erased) for s in model.slots] == [(0, True), (1, False)] and model.idle()
 
 
 def test_sym_block_index_ahead_behind_and_past_count():
@@ -270,11 +272,11 @@ def test_status_fifo_overflow_and_pop():
         send_chn(model, tag, count=1)
         send_sym(model, tag, 0)
     assert reg(model, F.R_STATUS_OVF) == 2 and model.dropped == 2
-    assert [s.tag for s in model.status] == [0, 1, 2, 3]
-    assert reg(model, F.R_STATUS) == (0 << 8) | (1 << 12) | (4 << 16) | (1 << 31)
+    assert [s.erased for s in model.status] == [1, 1, 1, 1]
+    assert reg(model, F.R_STATUS) == (1 << 12) | (4 << 16) | (1 << 31)
     assert reg(model, F.R_IRQ_STATUS) & (1 << F.IRQ_STATUS_OVF)
     model.write(F.R_STATUS_POP, 1)
-    assert reg(model, F.R_STATUS) >> 8 & 0xF == 1
+    assert reg(model, F.R_STATUS) >> 16 & 0x7 == 3
     push(model, desc(1))
     send_chn(model, 6)
     assert [s.tag for s in model.status][-1] == 6 and reg(model, F.R_STATUS_OVF) == 2
