@@ -260,7 +260,7 @@ def test_beta_all_zero_and_extremes():
 def test_beta_bound_over_random_slots():
     """The exact bound and the 98 % point on whole slots from channels."""
     rng = np.random.default_rng(9)
-    for trial in range(120):
+    for trial in range(400):
         n = int(rng.choice([64, 128]))
         mask = int(rng.choice([0xFF, 0x7F, int(rng.integers(1, 256))]))
         ch = CH.Channel(rng, n, spread_db=float(rng.uniform(0, 20)), paths=int(rng.integers(1, 6)))

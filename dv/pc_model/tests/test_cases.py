@@ -173,3 +173,22 @@ def test_inverse_vectors(tmp_path):
         assert row_out == want
         assert all(-(1 << 17) <= v < (1 << 17) for v in row_out[:64])
         assert all(0 <= v < (1 << 17) for v in row_in[2:10])
+
+
+def test_close_limits_on_whole_slots():
+    """Two antennas one limit code apart decide the limiting antenna, and the bound holds exactly."""
+    import numpy as np
+    from pcmodel import channel as CH
+    rng = np.random.default_rng(12)
+    for trial in range(60):
+        ch = CH.Channel(rng, 64, spread_db=float(rng.uniform(0, 20)))
+        desc = F.Desc(ncode=0, blocks=1, mask=0xFF, alpha=CH.alpha_for(30.0))
+        probe = A.Slot(desc, ch.h_re, ch.h_im, [1] * F.NANT)
+        first, second = (int(x) for x in rng.choice(F.NANT, 2, replace=False))
+        table = gen.close_limits(probe.acc, first, second)
+        slot = A.Slot(desc, ch.h_re, ch.h_im, table)
+        assert slot.beta["c"] == first and slot.power_bound_holds()
+        table[second] -= 1
+        other = A.Slot(desc, ch.h_re, ch.h_im, table)
+        assert other.beta["c"] in (second, min(first, second)) and other.power_bound_holds()
+        assert other.beta["c"] == second or probe.acc[second] * table[first] == probe.acc[first] * table[second]
