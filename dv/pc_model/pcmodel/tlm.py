@@ -252,9 +252,8 @@ class Precoder:
         return slot
 
     def _erase_taken(self, slot):
-        # an erased entry is zero apart from its flag, the tag field included
         slot.erased = True
-        self.push_status(Status(0, 0, 1, 0, 0))
+        self.push_status(Status(0, slot.tag, 1, 0, 0))
 
     def _chn_first(self, tag):
         """Decide a channel packet at its first beat; None while it must wait."""

@@ -104,7 +104,7 @@ def test_chn_short_and_long():
     send_chn(model, 1, count=CHN_BEATS + 8)
     send_chn(model, 2)
     assert reg(model, F.R_ERR_CHN) == 2
-    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (0, 1), (2, 0)]
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 1), (2, 0)]
 
 
 def test_chn_missing_tlast_swallows_the_next_packet():
@@ -120,8 +120,9 @@ def test_chn_tag_ahead_and_behind():
     model = fresh(4)
     send_chn(model, 2)
     assert reg(model, F.R_ERR_CHN) == 1
-    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (0, 1), (2, 0)]
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 1), (2, 0)]
     assert [(s.tag, s.erased) for s in model.slots] == [(0, True), (1, True), (2, False)]
+    assert reg(model, F.R_STATUS) == 0
     send_chn(model, 1)
     assert reg(model, F.R_ERR_CHN) == 2
     send_chn(model, 3)
@@ -272,11 +273,11 @@ def test_status_fifo_overflow_and_pop():
         send_chn(model, tag, count=1)
         send_sym(model, tag, 0)
     assert reg(model, F.R_STATUS_OVF) == 2 and model.dropped == 2
-    assert [s.erased for s in model.status] == [1, 1, 1, 1]
-    assert reg(model, F.R_STATUS) == (1 << 12) | (4 << 16) | (1 << 31)
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1), (1, 1), (2, 1), (3, 1)]
+    assert reg(model, F.R_STATUS) == (0 << 8) | (1 << 12) | (4 << 16) | (1 << 31)
     assert reg(model, F.R_IRQ_STATUS) & (1 << F.IRQ_STATUS_OVF)
     model.write(F.R_STATUS_POP, 1)
-    assert reg(model, F.R_STATUS) >> 16 & 0x7 == 3
+    assert reg(model, F.R_STATUS) >> 8 & 0xF == 1 and reg(model, F.R_STATUS) >> 16 & 0x7 == 3
     push(model, desc(1))
     send_chn(model, 6)
     assert [s.tag for s in model.status][-1] == 6 and reg(model, F.R_STATUS_OVF) == 2
