@@ -84,6 +84,7 @@ module bz_pc_inv (
   wire [PC_MASK_W-1:0] fe_mask;
   wire [INV_FLOOR_W-1:0] fe_floor;
   wire [PC_C_EXP_W-1:0] fe_s;
+  reg c_open_q;
   reg [INV_ENG_W-1:0] take_ptr_q;
   reg [INV_ENG_W-1:0] load_ptr_q;
 
@@ -150,7 +151,16 @@ module bz_pc_inv (
   // Intake: a C word needs a free engine and the front end, an abort token
   // only room in the queue. Both wait for the same condition, which keeps
   // ready independent of the token.
-  assign inv_c_ready = tokq_in_ready && !fe_busy && !eng_busy_q[take_ptr_q];
+  assign inv_c_ready = c_open_q && tokq_in_ready && !fe_busy && !eng_busy_q[take_ptr_q];
+
+  // Closed in reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_open_q <= 1'b0;
+    end else begin
+      c_open_q <= 1'b1;
+    end
+  end
 
   bz_pc_inv_front u_front (
       .clk        (clk),

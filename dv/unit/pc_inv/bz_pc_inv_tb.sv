@@ -54,6 +54,8 @@ module bz_pc_inv_tb;
   integer pending[2];
   logic [PC_AWORD_W-1:0] shadow[2][NSLOT_K];
   logic shadow_valid[2][NSLOT_K];
+  integer shadow_vec[2][NSLOT_K];
+  logic k_busy[2][NSLOT_K];
   integer cycle = 0;
   integer errors = 0;
   integer words_checked = 0;
@@ -182,6 +184,7 @@ module bz_pc_inv_tb;
       pending[tok[PC_TOK_PAIR_BIT]]++;
       vec_pair[vec] = tok[PC_TOK_PAIR_BIT];
       vec_k[vec] = tok[PC_TOK_K_LSB+:PC_AADDR_W];
+      k_busy[tok[PC_TOK_PAIR_BIT]][tok[PC_TOK_K_LSB+:PC_AADDR_W]] = 1'b1;
     end
     waited = 0;
     @(posedge clk);
@@ -293,16 +296,24 @@ module bz_pc_inv_tb;
           pending[want[PC_TOK_PAIR_BIT]]--;
           shadow[want[PC_TOK_PAIR_BIT]][want[PC_TOK_K_LSB+:PC_AADDR_W]] = vec_a[vec];
           shadow_valid[want[PC_TOK_PAIR_BIT]][want[PC_TOK_K_LSB+:PC_AADDR_W]] = 1'b1;
+          shadow_vec[want[PC_TOK_PAIR_BIT]][want[PC_TOK_K_LSB+:PC_AADDR_W]] = vec;
+          k_busy[want[PC_TOK_PAIR_BIT]][want[PC_TOK_K_LSB+:PC_AADDR_W]] = 1'b0;
         end
       end
     end
   end
 
-  // Power-port reads: request held until granted, data two cycles later
+  // Power-port reads: request held until granted, data two cycles later.
+  // With gaps the port also re-reads settled words while idle, which meets
+  // the inverse's writes to the same buffer. Re-reads are numbered from
+  // MAX_VEC up.
   integer pow_cur = -1;
   integer pow_g1 = -1;
   integer pow_g2 = -1;
+  integer rereads = 0;
   always @(posedge clk) begin
+    integer q;
+    integer k;
     pow_g2 <= pow_g1;
     pow_g1 <= (pow_a_req && inv_a_gnt) ? pow_cur : -1;
     if (pow_a_req && inv_a_gnt) begin
@@ -313,8 +324,24 @@ module bz_pc_inv_tb;
       pow_a_req  <= 1'b1;
       pow_a_pair <= tok_pair(pow_cur);
       pow_a_addr <= tok_k(pow_cur);
+    end else if ((!pow_a_req || inv_a_gnt) && gaps && !driver_done && $urandom_range(0, 1) == 0) begin
+      q = $urandom_range(0, 1);
+      k = $urandom_range(0, SLOT_LEN - 1);
+      if (shadow_valid[q][k] === 1'b1 && !k_busy[q][k]) begin
+        pow_cur = MAX_VEC + shadow_vec[q][k];
+        pow_a_req  <= 1'b1;
+        pow_a_pair <= q[0];
+        pow_a_addr <= k[PC_AADDR_W-1:0];
+      end
     end
-    if (pow_g2 >= 0) begin
+    if (pow_g2 >= MAX_VEC) begin
+      rereads++;
+      if (inv_a_pow_rdata !== vec_a[pow_g2-MAX_VEC]) begin
+        errors++;
+        $error("re-read of vector %0d: A word differs", pow_g2 - MAX_VEC);
+        report_word(inv_a_pow_rdata, vec_a[pow_g2-MAX_VEC]);
+      end
+    end else if (pow_g2 >= 0) begin
       words_checked++;
       write_word(pow_g2, inv_a_pow_rdata);
       if (inv_a_pow_rdata !== vec_a[pow_g2]) begin
@@ -430,6 +457,7 @@ module bz_pc_inv_tb;
     $display("pc_inv: %0d vectors, %0d A words and %0d symbol-port reads checked, %0d tokens", nvec, words_checked,
              sym_checked, tokens_seen);
     $display("pc_inv: latency from C word to token %0d to %0d cycles, %0d stalls", lat_min, lat_max, stalls);
+    $display("pc_inv: %0d power-port re-reads checked", rereads);
     $display("pc_inv: %0d clamps counted, %0d dropped with erased slots", clamp_seen, clamp_dropped);
     if (errors != 0) begin
       $fatal(1, "pc_inv: %0d errors", errors);

@@ -1,9 +1,10 @@
 # Precoder inverse unit test: the micro-op table replayed against its
-# generator, model vectors at full rate and with gaps, and the error bound on
-# the RTL's A words
+# generator, model vectors (random, then edge cases) at full rate and with
+# gaps, and the error bound on the RTL's A words
 
 PC_INV_TEST_DIR := $(BUILD)/pc-inv-test
 PC_INV_COUNT ?= 1000
+PC_INV_EXTRA ?= 300
 PC_INV_SEED ?= 1
 PC_INV_MODEL ?= dv/pc_model
 PC_INV_PYPATH = PYTHONPATH=$(PC_INV_MODEL):dv/model
@@ -19,6 +20,7 @@ check-pc-inv-ucode:
 
 test-pc-inv: check-pc-inv-ucode
 	$(PC_INV_PYPATH) $(PYTHON) $(PC_INV_MODEL)/gen_inv.py --count $(PC_INV_COUNT) --seed $(PC_INV_SEED) --out $(PC_INV_TEST_DIR)
+	$(PC_INV_PYPATH) $(PYTHON) dv/unit/pc_inv/gen_extra.py --count $(PC_INV_EXTRA) --seed $(PC_INV_SEED) --out $(PC_INV_TEST_DIR)
 	$(call sim_cmd,dv/unit/pc_inv/tb.f,bz_pc_inv_tb,$(PC_INV_SEED),+VEC=$(PC_INV_TEST_DIR) +GAPS=0)
 	$(call sim_cmd,dv/unit/pc_inv/tb.f,bz_pc_inv_tb,$(PC_INV_SEED),+VEC=$(PC_INV_TEST_DIR) +GAPS=1)
 	$(PC_INV_PYPATH) $(PYTHON) dv/unit/pc_inv/check_bound.py --vec $(PC_INV_TEST_DIR) \
