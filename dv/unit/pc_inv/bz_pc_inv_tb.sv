@@ -225,6 +225,12 @@ module bz_pc_inv_tb;
     out_fd = $fopen({vec_dir, gaps ? "/rtl_out_gaps.txt" : "/rtl_out.txt"}, "w");
     pending[0] = 0;
     pending[1] = 0;
+    for (int q = 0; q < 2; q++) begin
+      for (int k = 0; k < NSLOT_K; k++) begin
+        shadow_valid[q][k] = 1'b0;
+        k_busy[q][k] = 1'b0;
+      end
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -327,7 +333,7 @@ module bz_pc_inv_tb;
     end else if ((!pow_a_req || inv_a_gnt) && gaps && !driver_done && $urandom_range(0, 1) == 0) begin
       q = $urandom_range(0, 1);
       k = $urandom_range(0, SLOT_LEN - 1);
-      if (shadow_valid[q][k] === 1'b1 && !k_busy[q][k]) begin
+      if (shadow_valid[q][k] && !k_busy[q][k]) begin
         pow_cur = MAX_VEC + shadow_vec[q][k];
         pow_a_req  <= 1'b1;
         pow_a_pair <= q[0];
@@ -377,7 +383,7 @@ module bz_pc_inv_tb;
     if (gaps && rst_n && $urandom_range(0, 3) == 0) begin
       q = $urandom_range(0, 1);
       k = $urandom_range(0, SLOT_LEN - 1);
-      if (pending[q] == 0 && shadow_valid[q][k] === 1'b1) begin
+      if (pending[q] == 0 && shadow_valid[q][k]) begin
         sym_a_req  <= 1'b1;
         sym_a_pair <= q[0];
         sym_a_addr <= k[PC_AADDR_W-1:0];

@@ -23,5 +23,6 @@ test-pc-inv: check-pc-inv-ucode
 	$(PC_INV_PYPATH) $(PYTHON) dv/unit/pc_inv/gen_extra.py --count $(PC_INV_EXTRA) --seed $(PC_INV_SEED) --out $(PC_INV_TEST_DIR)
 	$(call sim_cmd,dv/unit/pc_inv/tb.f,bz_pc_inv_tb,$(PC_INV_SEED),+VEC=$(PC_INV_TEST_DIR) +GAPS=0)
 	$(call sim_cmd,dv/unit/pc_inv/tb.f,bz_pc_inv_tb,$(PC_INV_SEED),+VEC=$(PC_INV_TEST_DIR) +GAPS=1)
+	$(call sim_cmd,dv/unit/pc_inv/tb.f,bz_pc_inv_tb,$(PC_INV_SEED),$(SIM_RANDOM_INIT_OPT)$(PC_INV_SEED) +VEC=$(PC_INV_TEST_DIR) +GAPS=1)
 	$(PC_INV_PYPATH) $(PYTHON) dv/unit/pc_inv/check_bound.py --vec $(PC_INV_TEST_DIR) \
 		--rtl $(PC_INV_TEST_DIR)/rtl_out.txt --rtl $(PC_INV_TEST_DIR)/rtl_out_gaps.txt
