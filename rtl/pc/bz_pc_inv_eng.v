@@ -49,7 +49,8 @@ module bz_pc_inv_eng (
   localparam integer ENG_SLOT_LS = 36;
   localparam integer ENG_SLOT_YM = 92;
   localparam [ENG_ADDR_W-1:0] ENG_SLOT_YM_ADDR = 7'd92;
-  localparam [ENG_ADDR_W-1:0] ENG_SLOT_ONE = 7'd100;
+  localparam integer ENG_SLOT_MS = 64;
+  localparam integer ENG_NVIEW = 64;
   localparam [ENG_SLOT_W-1:0] ENG_ONE_WORD = 36'd4096;
 
   // Post steps of a sum's last term
@@ -125,6 +126,8 @@ module bz_pc_inv_eng (
   wire iss_grp_first = iss_op_q[1];
   wire iss_grp_last = iss_op_q[0];
 
+  wire [ENG_SLOT_W-1:0] port_a_view[0:ENG_NVIEW-1];
+  wire [ENG_SLOT_W-1:0] port_b_view[0:ENG_NVIEW-1];
   reg [ENG_SLOT_W-1:0] iss_opa;
   reg [ENG_SLOT_W-1:0] iss_opb;
   // verilator lint_off UNUSEDSIGNAL  // u lies in 0 to 50
@@ -314,15 +317,34 @@ module bz_pc_inv_eng (
     end
   end
 
-  // Operand read
+  // Operand read. Port A sees slots 0 to 35 and Mi, port B sees l, the
+  // reciprocal mantissas and Mi, and code 64 on either is the constant 4096.
+  genvar view;
+  generate
+    for (view = 0; view < ENG_NVIEW; view = view + 1) begin : g_view
+      if (view < ENG_SLOT_LS) begin : g_a_low
+        assign port_a_view[view] = slot_q[view];
+      end else begin : g_a_mi
+        assign port_a_view[view] = slot_q[view+ENG_SLOT_MS-ENG_SLOT_LS];
+      end
+      if (view < ENG_SLOT_MS - ENG_SLOT_LS) begin : g_b_l
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_LS];
+      end else if (view < ENG_SLOT_LS) begin : g_b_ym
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_YM-(ENG_SLOT_MS-ENG_SLOT_LS)];
+      end else begin : g_b_mi
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_MS-ENG_SLOT_LS];
+      end
+    end
+  endgenerate
+
   always @(*) begin
     iss_opa = ENG_ONE_WORD;
     iss_opb = ENG_ONE_WORD;
-    if (iss_a != ENG_SLOT_ONE) begin
-      iss_opa = slot_q[iss_a];
+    if (!iss_a[ENG_ADDR_W-1]) begin
+      iss_opa = port_a_view[iss_a[ENG_ADDR_W-2:0]];
     end
-    if (iss_b != ENG_SLOT_ONE) begin
-      iss_opb = slot_q[iss_b];
+    if (!iss_b[ENG_ADDR_W-1]) begin
+      iss_opb = port_b_view[iss_b[ENG_ADDR_W-2:0]];
     end
   end
 
