@@ -32,7 +32,6 @@ module bz_pc_inv_chk (
 
   localparam integer NENG = 7;
   localparam integer TOKQ_DEPTH = 16;
-  localparam integer C_PERIOD = 64;
 
   input logic clk;
   input logic rst_n;
@@ -65,7 +64,6 @@ module bz_pc_inv_chk (
   logic [PC_TOK_W-1:0] tok_queue[$];
   logic written_q[PC_NPAIR][PC_NMAX];
   integer inflight_q[PC_NPAIR];
-  integer since_word_q;
 
   assign c_take   = ld_c_valid && inv_c_ready;
   assign c_word   = c_take && !ld_c_tok[PC_TOK_ABORT_BIT];
@@ -78,7 +76,6 @@ module bz_pc_inv_chk (
       tok_queue.delete();
       inflight_q[0] <= 0;
       inflight_q[1] <= 0;
-      since_word_q  <= C_PERIOD;
       for (int p = 0; p < PC_NPAIR; p++) begin
         for (int k = 0; k < PC_NMAX; k++) begin
           written_q[p][k] <= 1'b0;
@@ -95,7 +92,6 @@ module bz_pc_inv_chk (
         inflight_q[p] <= inflight_q[p] + ((c_word && ld_c_tok[PC_TOK_PAIR_BIT] == p) ? 1 : 0) -
             ((tok_xfer && !inv_tok[PC_TOK_ABORT_BIT] && inv_tok[PC_TOK_PAIR_BIT] == p) ? 1 : 0);
       end
-      since_word_q <= c_word ? 1 : (since_word_q < C_PERIOD ? since_word_q + 1 : since_word_q);
       if (wr_valid) begin
         written_q[wr_pair][wr_addr] <= 1'b1;
       end
@@ -120,9 +116,6 @@ module bz_pc_inv_chk (
 
   a_c_known :
   assert property (@(posedge clk) disable iff (!rst_n) c_word |-> !$isunknown({ld_c_word, ld_c_mask, ld_c_tok}));
-
-  a_c_period :
-  assert property (@(posedge clk) disable iff (!rst_n) c_word |-> since_word_q >= C_PERIOD);
 
   // Tokens: held until taken, in arrival order, a word's token only once the
   // word is written

@@ -202,7 +202,8 @@ module bz_pc_inv_tb;
     ld_c_word  <= {PC_CWORD_W{1'bx}};
   endtask
 
-  // Slots of 64 subcarriers on alternating pairs. Every fifth slot is erased
+  // Slots of 64 subcarriers on alternating pairs. With gaps, one C word in ten
+  // follows the one before at once, as after a stall upstream. Every fifth slot is erased
   // by an abort token after 21 of its words, and every seventh is skipped
   // with a lone abort token.
   initial begin : driver
@@ -246,7 +247,8 @@ module bz_pc_inv_tb;
       while (cycle < next_time) @(posedge clk);
       last = (k == SLOT_LEN - 1) || (n == nvec - 1);
       send(make_tok(1'b0, last, k == 0, slot, k), n);
-      next_time = vec_take[n] + SLOT_LEN + (gaps ? $urandom_range(0, 3) * $urandom_range(0, 60) : 0);
+      next_time = vec_take[n] + (
+          !gaps ? SLOT_LEN : ($urandom_range(0, 9) == 0) ? 0 : SLOT_LEN + $urandom_range(0, 3) * $urandom_range(0, 60));
       slot_clamps += vec_clamps[n];
       if (last) begin
         clamp_expected += slot_clamps;
