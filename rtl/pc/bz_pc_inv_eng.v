@@ -170,11 +170,12 @@ module bz_pc_inv_eng (
   reg [ENG_SH_W-1:0] s2_sh;
 
   // Combine stage
-  reg signed [ENG_COMB_W-1:0] s3_re;
-  reg signed [ENG_COMB_W-1:0] s3_im;
-  reg signed [ENG_ACC_W-1:0] s3_xd;
+  reg signed [ENG_COMB_W-1:0] comb_re;
+  reg signed [ENG_COMB_W-1:0] comb_im;
+  reg signed [ENG_ACC_W-1:0] s3_re;
+  reg signed [ENG_ACC_W-1:0] s3_im;
+  reg s3_cin;
   reg s3_valid;
-  reg s3_neg;
   reg s3_first;
   reg [2:0] s3_post;
   reg [ENG_ADDR_W-1:0] s3_dest;
@@ -188,8 +189,6 @@ module bz_pc_inv_eng (
   reg signed [ENG_ACC_W-1:0] acc_im_q;
   wire signed [ENG_ACC_W-1:0] acc_base_re = s3_first ? {ENG_ACC_W{1'b0}} : acc_re_q;
   wire signed [ENG_ACC_W-1:0] acc_base_im = s3_first ? {ENG_ACC_W{1'b0}} : acc_im_q;
-  wire signed [ENG_ACC_W-1:0] acc_term_re = {{(ENG_ACC_W - ENG_COMB_W) {s3_re[ENG_COMB_W-1]}}, s3_re};
-  wire signed [ENG_ACC_W-1:0] acc_term_im = {{(ENG_ACC_W - ENG_COMB_W) {s3_im[ENG_COMB_W-1]}}, s3_im};
   reg s4_last;
   reg [2:0] s4_post;
   reg [ENG_ADDR_W-1:0] s4_dest;
@@ -418,22 +417,39 @@ module bz_pc_inv_eng (
     s2_sh <= s1_sh;
   end
 
-  // Combine. No table entry conjugates both operands.
-  always @(posedge clk) begin
+  // Combine. No table entry conjugates both operands. A negated term leaves
+  // here inverted, and the accumulator adds the carry, which keeps the
+  // negation off the accumulator loop. A diagonal of the inverse re-enters
+  // here from xd_q as a one-term sum.
+  always @(*) begin
     if (s2_conj_a ^ s2_conj_b) begin
-      s3_re <= mul_rr + mul_ii;
+      comb_re = mul_rr + mul_ii;
     end else begin
-      s3_re <= mul_rr - mul_ii;
+      comb_re = mul_rr - mul_ii;
     end
     if (s2_conj_b) begin
-      s3_im <= mul_ir - mul_ri;
+      comb_im = mul_ir - mul_ri;
     end else if (s2_conj_a) begin
-      s3_im <= mul_ri - mul_ir;
+      comb_im = mul_ri - mul_ir;
     end else begin
-      s3_im <= mul_ri + mul_ir;
+      comb_im = mul_ri + mul_ir;
     end
-    s3_xd <= xd_q[s2_idx1];
-    s3_neg <= s2_neg;
+  end
+
+  always @(posedge clk) begin
+    if (s2_post == POST_AD) begin
+      s3_re  <= xd_q[s2_idx1];
+      s3_im  <= {ENG_ACC_W{1'b0}};
+      s3_cin <= 1'b0;
+    end else if (s2_neg) begin
+      s3_re  <= ~{{(ENG_ACC_W - ENG_COMB_W) {comb_re[ENG_COMB_W-1]}}, comb_re};
+      s3_im  <= ~{{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
+      s3_cin <= 1'b1;
+    end else begin
+      s3_re  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_re[ENG_COMB_W-1]}}, comb_re};
+      s3_im  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
+      s3_cin <= 1'b0;
+    end
     s3_first <= s2_first;
     s3_post <= s2_post;
     s3_dest <= s2_dest;
@@ -443,20 +459,11 @@ module bz_pc_inv_eng (
     s3_sh <= s2_sh;
   end
 
-  // Accumulate. A diagonal of the inverse re-enters here from xd_q.
+  // Accumulate. Every sum starts with its first term, so idle cycles may
+  // leave anything here.
   always @(posedge clk) begin
-    if (s3_valid) begin
-      if (s3_post == POST_AD) begin
-        acc_re_q <= s3_xd;
-        acc_im_q <= {ENG_ACC_W{1'b0}};
-      end else if (s3_neg) begin
-        acc_re_q <= acc_base_re - acc_term_re;
-        acc_im_q <= acc_base_im - acc_term_im;
-      end else begin
-        acc_re_q <= acc_base_re + acc_term_re;
-        acc_im_q <= acc_base_im + acc_term_im;
-      end
-    end
+    acc_re_q <= acc_base_re + s3_re + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    acc_im_q <= acc_base_im + s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
     s4_post <= s3_post;
     s4_dest <= s3_dest;
     s4_idx1 <= s3_idx1;
