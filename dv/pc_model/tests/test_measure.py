@@ -1,8 +1,14 @@
 """The accuracy measurement on one small point, and its verdicts."""
 
+import importlib.util
+import os
+
 import numpy as np
 
-import measure
+# by path, because the detector's model has a measure.py of its own
+SPEC = importlib.util.spec_from_file_location("pc_measure", os.path.join(os.path.dirname(__file__), "..", "measure.py"))
+measure = importlib.util.module_from_spec(SPEC)
+SPEC.loader.exec_module(measure)
 
 
 def test_small_point_passes():
