@@ -22,6 +22,7 @@ module bz_pc_tb;
   localparam logic [11:0] RegLimit = 12'h100;
   localparam logic [11:0] RegLimitCur = 12'h200;
   localparam logic [31:0] IdValue = 32'h5043_0100;
+  localparam logic [11:0] Unlisted[4] = '{12'h004, 12'h078, 12'h0fc, 12'h3fc};
 
   localparam int QueueDepth = 4;
   localparam int NumTags = 16;
@@ -966,6 +967,12 @@ module bz_pc_tb;
     #0.3 rst_n = 1'b1;
     cycle = 0;
     idle_cycles = 0;
+
+    // Unlisted addresses answer PSLVERR with PRDATA 0
+    foreach (Unlisted[i]) begin
+      reg_read(Unlisted[i], value, 1);
+      check(value == 32'h0, $sformatf("unlisted 0x%03h reads %08h", Unlisted[i], value));
+    end
 
     fork : main_run
       run_all();
