@@ -324,11 +324,12 @@ module bz_pc_top_chk (
       m_ant_tlast == (ant_count_q + 1 == 8 * int'(tag_size_q[m_ant_tuser[7:4]])))
   else
     report($sformatf(
-           "antenna packet %03h: TLAST %0d on beat %0d, packets of the tag are %0d beats",
-           m_ant_tuser,
-           m_ant_tlast,
-           ant_count_q,
-           8 * int'(tag_size_q[m_ant_tuser[7:4]])
+           "antenna packet %03h: TLAST %0d on beat %0d, packets of the tag are %0d beats%s",
+           $sampled(m_ant_tuser),
+           $sampled(m_ant_tlast),
+           $sampled(ant_count_q),
+           8 * int'(tag_size_q[$sampled(m_ant_tuser[7:4])]),
+           tag_known_q[$sampled(m_ant_tuser[7:4])] ? "" : " (tag never pushed)"
            ));
 
   // One packet per accepted block, in order: every antenna packet matches a
