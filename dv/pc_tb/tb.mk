@@ -68,22 +68,26 @@ pc_run_args = +case_dir=$(PC_TB_CASES_DIR)/$(pc_case) +case=$(pc_case) +sink=$(p
 # synchronized commits runs again with the beta-step starts the run before
 # recorded, until the starts it aims at are the ones it sees (at most
 # PC_PLAN_PASSES runs), because the starts cannot be told ahead at the ports.
+# pc_plan_loop(command that passes or fails, plan, record) leaves ok at 1 when
+# the last run passed and run at the number of runs; another build of the
+# testbench (coverage) can run its cases the same way.
 PC_PLAN_PASSES ?= 4
+
+pc_plan_loop = rm -f $(2) $(3); run=1; \
+	while :; do \
+	  ok=0; if $(1); then ok=1; fi; \
+	  if [ ! -s $(3) ] || cmp -s $(2) $(3) || [ $$run -ge $(PC_PLAN_PASSES) ]; then break; fi; \
+	  mv $(3) $(2); run=$$((run + 1)); \
+	done
+
+pc_plan_args = +beta_plan=$(1).plan +beta_record=$(1).record
 
 $(PC_TB_BUILD)/runs/%.result: pc-tb-force | $(PC_TB_STAMPS)
 	@mkdir -p $(@D)
-	@rm -f $(@:.result=.plan) $(@:.result=.record); \
-	run=1; \
-	while :; do \
-	  ok=0; \
-	  if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
-	    $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args) \
-	      +beta_plan=$(@:.result=.plan) +beta_record=$(@:.result=.record)) \
-	    > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log); then ok=1; fi; \
-	  if [ ! -s $(@:.result=.record) ] || cmp -s $(@:.result=.plan) $(@:.result=.record) || \
-	    [ $$run -ge $(PC_PLAN_PASSES) ]; then break; fi; \
-	  mv $(@:.result=.record) $(@:.result=.plan); run=$$((run + 1)); \
-	done; \
+	@$(call pc_plan_loop,[ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
+	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args) \
+	    $(call pc_plan_args,$(@:.result=))) \
+	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log),$(@:.result=.plan),$(@:.result=.record)); \
 	if [ $$ok -eq 1 ]; then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$$(cat $@) $*$$([ $$run -gt 1 ] && echo " ($$run runs to place the commits)")"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
 
