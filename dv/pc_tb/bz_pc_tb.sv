@@ -587,7 +587,7 @@ module bz_pc_tb;
     `else
     lead = beta_latency_max - 100;
     `endif
-    if (index < beta_plan.size()) begin
+    if (index < beta_plan.size() && beta_plan[index] >= 0) begin
       target = beta_plan[index] + offset;
     end else begin
       check(lead > BetaSetupLead, $sformatf(
@@ -602,11 +602,12 @@ module bz_pc_tb;
     u_apb.read(RegLimitState, value, err);
     apb_busy = 0;
     $display("[tb] case %s: commit for the beta step of tag %0d aimed at cycle %0d%s%s", case_name,
-             tag, target, index < beta_plan.size() ? " by the plan" : "",
+             tag, target, index < beta_plan.size() && beta_plan[index] >= 0 ? " by the plan" : "",
              value[0] ? ", held by the running step" : ", not held");
     `ifdef PC_TB_BETA_BUSY
     while (beta_start_cycle[tag] < chn_end[tag]) @(posedge clk);
     beta_record[index] = beta_start_cycle[tag];
+    if (record_path != "") save_record(record_path);
     $display("[tb] case %s: beta step of tag %0d started at cycle %0d, the commit landed %0d cycles after",
              case_name, tag, beta_start_cycle[tag], target - beta_start_cycle[tag]);
     check(target - beta_start_cycle[tag] == offset, $sformatf(
@@ -634,7 +635,8 @@ module bz_pc_tb;
   endtask
 
   // Plan and record: one line per commit_sync in script order, the cycle its
-  // beta step started
+  // beta step started. The record is written as each start is seen, because
+  // a simulator may stop at the first failed check.
   task automatic load_plan(input string path);
     int fd;
     int start;
@@ -1034,7 +1036,6 @@ module bz_pc_tb;
         "[tb] case %s: %0d cycles, %0d pushes, %0d channel beats, %0d symbol beats, %0d antenna beats, %0d status entries, %0d bound checks, %0d checks, %0d resets, %0d sink stall cycles",
         case_name, cycle, pushes, u_chn.beats_sent, u_sym.beats_sent, u_sb.ant_seen, u_sb.stat_seen,
         u_sb.bound_checks, checks, resets, u_sink.stall_cycles);
-    if (record_path != "") save_record(record_path);
     u_dut.u_pc_top_chk.report_coverage(case_name);
     errors += u_sb.errors + u_dut.u_pc_top_chk.failures;
     if (errors == 0) $display("[tb] case %s: PASSED", case_name);
