@@ -49,7 +49,8 @@ module bz_pc_inv_eng (
   localparam integer ENG_SLOT_LS = 36;
   localparam integer ENG_SLOT_YM = 92;
   localparam [ENG_ADDR_W-1:0] ENG_SLOT_YM_ADDR = 7'd92;
-  localparam [ENG_ADDR_W-1:0] ENG_SLOT_ONE = 7'd100;
+  localparam integer ENG_SLOT_MS = 64;
+  localparam integer ENG_NVIEW = 64;
   localparam [ENG_SLOT_W-1:0] ENG_ONE_WORD = 36'd4096;
 
   // Post steps of a sum's last term
@@ -125,6 +126,8 @@ module bz_pc_inv_eng (
   wire iss_grp_first = iss_op_q[1];
   wire iss_grp_last = iss_op_q[0];
 
+  wire [ENG_SLOT_W-1:0] port_a_view[0:ENG_NVIEW-1];
+  wire [ENG_SLOT_W-1:0] port_b_view[0:ENG_NVIEW-1];
   reg [ENG_SLOT_W-1:0] iss_opa;
   reg [ENG_SLOT_W-1:0] iss_opb;
   // verilator lint_off UNUSEDSIGNAL  // u lies in 0 to 50
@@ -167,11 +170,12 @@ module bz_pc_inv_eng (
   reg [ENG_SH_W-1:0] s2_sh;
 
   // Combine stage
-  reg signed [ENG_COMB_W-1:0] s3_re;
-  reg signed [ENG_COMB_W-1:0] s3_im;
-  reg signed [ENG_ACC_W-1:0] s3_xd;
+  reg signed [ENG_COMB_W-1:0] comb_re;
+  reg signed [ENG_COMB_W-1:0] comb_im;
+  reg signed [ENG_ACC_W-1:0] s3_re;
+  reg signed [ENG_ACC_W-1:0] s3_im;
+  reg s3_cin;
   reg s3_valid;
-  reg s3_neg;
   reg s3_first;
   reg [2:0] s3_post;
   reg [ENG_ADDR_W-1:0] s3_dest;
@@ -185,8 +189,6 @@ module bz_pc_inv_eng (
   reg signed [ENG_ACC_W-1:0] acc_im_q;
   wire signed [ENG_ACC_W-1:0] acc_base_re = s3_first ? {ENG_ACC_W{1'b0}} : acc_re_q;
   wire signed [ENG_ACC_W-1:0] acc_base_im = s3_first ? {ENG_ACC_W{1'b0}} : acc_im_q;
-  wire signed [ENG_ACC_W-1:0] acc_term_re = {{(ENG_ACC_W - ENG_COMB_W) {s3_re[ENG_COMB_W-1]}}, s3_re};
-  wire signed [ENG_ACC_W-1:0] acc_term_im = {{(ENG_ACC_W - ENG_COMB_W) {s3_im[ENG_COMB_W-1]}}, s3_im};
   reg s4_last;
   reg [2:0] s4_post;
   reg [ENG_ADDR_W-1:0] s4_dest;
@@ -314,15 +316,34 @@ module bz_pc_inv_eng (
     end
   end
 
-  // Operand read
+  // Operand read. Port A sees slots 0 to 35 and Mi, port B sees l, the
+  // reciprocal mantissas and Mi, and code 64 on either is the constant 4096.
+  genvar view;
+  generate
+    for (view = 0; view < ENG_NVIEW; view = view + 1) begin : g_view
+      if (view < ENG_SLOT_LS) begin : g_a_low
+        assign port_a_view[view] = slot_q[view];
+      end else begin : g_a_mi
+        assign port_a_view[view] = slot_q[view+ENG_SLOT_MS-ENG_SLOT_LS];
+      end
+      if (view < ENG_SLOT_MS - ENG_SLOT_LS) begin : g_b_l
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_LS];
+      end else if (view < ENG_SLOT_LS) begin : g_b_ym
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_YM-(ENG_SLOT_MS-ENG_SLOT_LS)];
+      end else begin : g_b_mi
+        assign port_b_view[view] = slot_q[view+ENG_SLOT_MS-ENG_SLOT_LS];
+      end
+    end
+  endgenerate
+
   always @(*) begin
     iss_opa = ENG_ONE_WORD;
     iss_opb = ENG_ONE_WORD;
-    if (iss_a != ENG_SLOT_ONE) begin
-      iss_opa = slot_q[iss_a];
+    if (!iss_a[ENG_ADDR_W-1]) begin
+      iss_opa = port_a_view[iss_a[ENG_ADDR_W-2:0]];
     end
-    if (iss_b != ENG_SLOT_ONE) begin
-      iss_opb = slot_q[iss_b];
+    if (!iss_b[ENG_ADDR_W-1]) begin
+      iss_opb = port_b_view[iss_b[ENG_ADDR_W-2:0]];
     end
   end
 
@@ -396,22 +417,39 @@ module bz_pc_inv_eng (
     s2_sh <= s1_sh;
   end
 
-  // Combine. No table entry conjugates both operands.
-  always @(posedge clk) begin
+  // Combine. No table entry conjugates both operands. A negated term leaves
+  // here inverted, and the accumulator adds the carry, which keeps the
+  // negation off the accumulator loop. A diagonal of the inverse re-enters
+  // here from xd_q as a one-term sum.
+  always @(*) begin
     if (s2_conj_a ^ s2_conj_b) begin
-      s3_re <= mul_rr + mul_ii;
+      comb_re = mul_rr + mul_ii;
     end else begin
-      s3_re <= mul_rr - mul_ii;
+      comb_re = mul_rr - mul_ii;
     end
     if (s2_conj_b) begin
-      s3_im <= mul_ir - mul_ri;
+      comb_im = mul_ir - mul_ri;
     end else if (s2_conj_a) begin
-      s3_im <= mul_ri - mul_ir;
+      comb_im = mul_ri - mul_ir;
     end else begin
-      s3_im <= mul_ri + mul_ir;
+      comb_im = mul_ri + mul_ir;
     end
-    s3_xd <= xd_q[s2_idx1];
-    s3_neg <= s2_neg;
+  end
+
+  always @(posedge clk) begin
+    if (s2_post == POST_AD) begin
+      s3_re  <= xd_q[s2_idx1];
+      s3_im  <= {ENG_ACC_W{1'b0}};
+      s3_cin <= 1'b0;
+    end else if (s2_neg) begin
+      s3_re  <= ~{{(ENG_ACC_W - ENG_COMB_W) {comb_re[ENG_COMB_W-1]}}, comb_re};
+      s3_im  <= ~{{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
+      s3_cin <= 1'b1;
+    end else begin
+      s3_re  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_re[ENG_COMB_W-1]}}, comb_re};
+      s3_im  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
+      s3_cin <= 1'b0;
+    end
     s3_first <= s2_first;
     s3_post <= s2_post;
     s3_dest <= s2_dest;
@@ -421,20 +459,11 @@ module bz_pc_inv_eng (
     s3_sh <= s2_sh;
   end
 
-  // Accumulate. A diagonal of the inverse re-enters here from xd_q.
+  // Accumulate. Every sum starts with its first term, so idle cycles may
+  // leave anything here.
   always @(posedge clk) begin
-    if (s3_valid) begin
-      if (s3_post == POST_AD) begin
-        acc_re_q <= s3_xd;
-        acc_im_q <= {ENG_ACC_W{1'b0}};
-      end else if (s3_neg) begin
-        acc_re_q <= acc_base_re - acc_term_re;
-        acc_im_q <= acc_base_im - acc_term_im;
-      end else begin
-        acc_re_q <= acc_base_re + acc_term_re;
-        acc_im_q <= acc_base_im + acc_term_im;
-      end
-    end
+    acc_re_q <= acc_base_re + s3_re + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    acc_im_q <= acc_base_im + s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
     s4_post <= s3_post;
     s4_dest <= s3_dest;
     s4_idx1 <= s3_idx1;
