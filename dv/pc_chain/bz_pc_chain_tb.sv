@@ -7,6 +7,7 @@ module bz_pc_chain_tb;
   `include "bz_pc_regs.vh"
 
   localparam int PollGap = 8;
+  localparam int AlphaPerNoise = 8;
   localparam int DrainSettle = 200;
 
   // clock and reset
@@ -257,10 +258,11 @@ module bz_pc_chain_tb;
   int    checks = 0;
   int    ce_pushes = 0;
   int    pc_pushes = 0;
+  int    erased_slots = 0;
+  logic  [31:0] alpha_queue[$];
   bit    ce_busy = 0;
   bit    pc_busy = 0;
   bit    readers_stop = 0;
-  bit    ce_reading = 0;
   bit    pc_reading = 0;
   bit    case_done = 0;
 
@@ -366,8 +368,43 @@ module bz_pc_chain_tb;
     ce_pushes++;
   endtask
 
-  task automatic pc_push(input logic [31:0] size, input logic [31:0] alpha);
+  // Waits for the estimator's next status entry, checks it against the
+  // model, pops it and queues the precoder's alpha for the slot. An erased
+  // slot gets alpha 0, because the precoder erases it on the one-beat packet.
+  task automatic take_ce_status();
+    logic [31:0] value;
+    logic [31:0] alpha;
+    ce_read(CE_R_STATUS, value);
+    while (!value[CE_F_STAT_VALID_BIT]) begin
+      check(value == 32'h0, $sformatf("estimator STATUS reads %08h while empty", value));
+      repeat (PollGap) @(posedge clk);
+      ce_read(CE_R_STATUS, value);
+    end
+    u_link_sb.status_entry(value);
+    ce_write(CE_R_STATUS_POP, 32'h1);
+    if (value[CE_F_STAT_ERASED_BIT]) begin
+      alpha = 32'h0;
+      erased_slots++;
+      $display("[fw] case %s: tag %0d erased by the estimator, the precoder gets alpha 0",
+               case_name, value[CE_F_STAT_TAG_LSB+:4]);
+    end else begin
+      alpha = AlphaPerNoise * value[15:0];
+    end
+    alpha_queue.push_back(alpha);
+  endtask
+
+  // The model's firmware gives the alpha it expects to be pushed, so a wrong
+  // rule shows here and not only in the antenna beats.
+  task automatic pc_push(input logic [31:0] size, input logic [31:0] expected_alpha);
     logic [31:0] queue;
+    logic [31:0] alpha;
+    if (alpha_queue.size() == 0)
+      $fatal(1, "[tb] script line %0d: precoder push %0d before its estimator status entry",
+             script_number[pc], pc_pushes);
+    alpha = alpha_queue.pop_front();
+    check(alpha == expected_alpha, $sformatf(
+          "precoder descriptor %0d gets alpha %06h, the model's firmware pushes %06h", pc_pushes,
+          alpha, expected_alpha));
     pc_write(PC_R_DESC_SIZE, size);
     pc_write(PC_R_DESC_ALPHA, alpha);
     pc_read(PC_R_QUEUE, queue);
@@ -379,22 +416,7 @@ module bz_pc_chain_tb;
     pc_pushes++;
   endtask
 
-  // Status readers of both blocks: pop every entry and check it
-  task automatic ce_reader();
-    logic [31:0] value;
-    forever begin
-      repeat (PollGap) @(posedge clk);
-      if (readers_stop) continue;
-      ce_reading = 1;
-      ce_read(CE_R_STATUS, value);
-      if (value[CE_F_STAT_VALID_BIT]) begin
-        u_link_sb.status_entry(value);
-        ce_write(CE_R_STATUS_POP, 32'h1);
-      end else check(value == 32'h0, $sformatf("estimator STATUS reads %08h while empty", value));
-      ce_reading = 0;
-    end
-  endtask
-
+  // Precoder status reader: pops every entry and checks it
   task automatic pc_reader();
     logic [31:0] value;
     logic [31:0] beta;
@@ -446,6 +468,7 @@ module bz_pc_chain_tb;
           need(words, 3);
           pc_push(words[1].atohex(), words[2].atohex());
         end
+        "ce_status": take_ce_status();
         "pc_write": begin
           need(words, 4);
           pc_write(12'(words[1].atohex()), words[2].atohex(), words[3].atoi() != 0);
@@ -472,9 +495,9 @@ module bz_pc_chain_tb;
       pc++;
     end
 
-    // the readers finish their access before the run ends
+    // the reader finishes its access before the run ends
     readers_stop = 1;
-    while (ce_reading || pc_reading) @(posedge clk);
+    while (pc_reading) @(posedge clk);
     case_done = 1;
   endtask
 
@@ -547,7 +570,6 @@ module bz_pc_chain_tb;
     check(value == PC_ID_VALUE, $sformatf("precoder ID reads %08h", value));
 
     fork : main_run
-      ce_reader();
       pc_reader();
       run_script();
       watchdog();
@@ -564,12 +586,14 @@ module bz_pc_chain_tb;
       $display("[tb] case %s: stopped at script line %0d of %0d", case_name,
                pc < script_number.size() ? script_number[pc] : -1, script_line.size());
     end
+    check(alpha_queue.size() == 0, $sformatf("%0d alphas computed but never pushed",
+                                              alpha_queue.size()));
     u_link_sb.final_check();
     u_sb.final_check();
 
     $display(
-        "[tb] case %s: %0d cycles, %0d + %0d pushes, %0d pilot beats, %0d channel beats, %0d symbol beats, %0d antenna beats, %0d + %0d status entries, %0d bound checks, %0d checks",
-        case_name, cycle, ce_pushes, pc_pushes, u_pil.beats_sent, u_link_sb.chn_seen,
+        "[tb] case %s: %0d cycles, %0d + %0d pushes, %0d erased slots, %0d pilot beats, %0d channel beats, %0d symbol beats, %0d antenna beats, %0d + %0d status entries, %0d bound checks, %0d checks",
+        case_name, cycle, ce_pushes, pc_pushes, erased_slots, u_pil.beats_sent, u_link_sb.chn_seen,
         u_sym.beats_sent, u_sb.ant_seen, u_link_sb.stat_seen, u_sb.stat_seen, u_sb.bound_checks,
         checks);
     errors += u_link_sb.errors + u_sb.errors + u_ce.u_ce_top_chk.failures +

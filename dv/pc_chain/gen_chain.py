@@ -21,9 +21,12 @@ from pcmodel import fmt as PF  # noqa: E402
 from pcmodel import tlm as PT  # noqa: E402
 
 SLOT_DEFAULTS = dict(n=64, q=1, l=8, m=2, t=0, mask=0xFF, snr_db=30.0, level=EC.LEVEL, spread_db=0.0, paths=3,
-                     delay=None, blocks=2, alpha=None, qam=16, damage=None, damage_beats=None, cycles=0,
+                     delay=None, blocks=2, qam=16, damage=None, damage_beats=None, cycles=0,
                      sym_cycles=0)
 NCODE = {64: 0, 128: 1, 256: 2}
+
+# Firmware rule: alpha (UQ22.2) = ALPHA_PER_NOISE * noise_var (UQ14.2)
+ALPHA_PER_NOISE = 8
 
 ESTIMATOR_CHECKS = dict(ERR_DESC=EF.R_ERR_DESC, ERR_PIL=EF.R_ERR_PIL, SLOTS_DONE=EF.R_SLOTS_DONE,
                         QUEUE=EF.R_QUEUE, STATUS=EF.R_STATUS, IRQ_STATUS=EF.R_IRQ_STATUS,
@@ -44,6 +47,9 @@ def expand_slots(case):
     base.update(case.get("defaults", {}))
     slots = []
     for entry in case["slots"]:
+        unknown = (set(base) | set(entry)) - set(SLOT_DEFAULTS) - {"count"}
+        if unknown:
+            raise CaseError("unknown slot fields %s" % sorted(unknown))
         slot = dict(base)
         slot.update(entry)
         for _ in range(int(slot.pop("count", 1))):
@@ -66,6 +72,8 @@ class Chain:
         self.pilots = []
         self.symbols = []
         self.link_taken = 0
+        self.status_seen = 0
+        self.alphas = []
 
     # The physical channel of a slot gives the pilots; the estimator's
     # output is the precoder's channel.
@@ -73,10 +81,7 @@ class Chain:
         return EF.Desc(ncode=NCODE[slot["n"]], mask=slot["mask"], q=slot["q"], taps=slot["l"], m=slot["m"],
                        t=slot["t"])
 
-    def pc_desc(self, slot):
-        alpha = slot["alpha"]
-        if alpha is None:
-            alpha = PC.alpha_for(slot["snr_db"], slot["level"])
+    def pc_desc(self, slot, alpha):
         return PF.Desc(ncode=NCODE[slot["n"]], blocks=slot["blocks"], mask=slot["mask"], alpha=alpha)
 
     def limits(self):
@@ -100,12 +105,29 @@ class Chain:
             raise CaseError("the estimator refuses a descriptor")
         self.script.append("ce_push %08x %08x %08x" % words)
 
-    def pc_push(self, slot):
-        desc = self.pc_desc(slot)
+    # The firmware's alpha for slot i from the estimator's status entry of
+    # that slot. An erased slot gets alpha 0, which the precoder never uses.
+    def ce_status(self, i):
+        entries = [e for e in self.estimator.status if e != "reset"]
+        if len(entries) <= self.status_seen:
+            raise CaseError("no estimator status entry for slot %d" % i)
+        noise_var, tag, erased = entries[self.status_seen]
+        self.status_seen += 1
+        if tag != i % 16:
+            raise CaseError("estimator status entry of tag %d where slot %d was expected" % (tag, i))
+        alpha = 0 if erased else ALPHA_PER_NOISE * noise_var
+        if alpha >= 1 << PF.ALPHA_W:
+            raise CaseError("alpha %d out of range" % alpha)
+        self.alphas.append(alpha)
+        self.script.append("ce_status")
+        return alpha
+
+    def pc_push(self, slot, alpha):
+        desc = self.pc_desc(slot, alpha)
         size, alpha = desc.size_word(), desc.alpha_word()
         if self.precoder.push(size, alpha):
             raise CaseError("the precoder refuses a descriptor")
-        self.script.append("pc_push %08x %08x" % (size, alpha))
+        self.script.append("pc_push %08x %08x" % (size, desc.alpha_word()))
 
     def pilot_packet(self, i, block, words, count):
         words = list(words[:count])
@@ -157,15 +179,26 @@ class Chain:
                 cycles = (9 * n * 125 + 63) // 64
             self.script.append("sym %02x %d %d" % (tuser, n, cycles))
 
+    def start_slot(self, i):
+        slot = self.slots[i]
+        rng = np.random.default_rng([self.seed, i])
+        pilots = EC.Slot(rng, self.ce_desc(slot), snr_db=slot["snr_db"], spread_db=slot["spread_db"],
+                         paths=slot["paths"], max_delay=slot["delay"], level=slot["level"])
+        self.ce_push(slot)
+        self.send_pilots(i, pilots)
+
+    # Slot i+1's pilots go out before the firmware waits for the status of
+    # slot i, so the estimator overlaps two slots. The precoder's push of
+    # slot i comes before the firmware waits for the status of slot i+2.
     def build(self):
         self.limits()
+        count = len(self.slots)
+        self.start_slot(0)
         for i, slot in enumerate(self.slots):
-            rng = np.random.default_rng([self.seed, i])
-            pilots = EC.Slot(rng, self.ce_desc(slot), snr_db=slot["snr_db"], spread_db=slot["spread_db"],
-                             paths=slot["paths"], max_delay=slot["delay"], level=slot["level"])
-            self.ce_push(slot)
-            self.pc_push(slot)
-            self.send_pilots(i, pilots)
+            if i + 1 < count:
+                self.start_slot(i + 1)
+            alpha = self.ce_status(i)
+            self.pc_push(slot, alpha)
             self.forward_link()
             self.send_blocks(i)
         self.script.append("drain")
@@ -230,6 +263,7 @@ class Chain:
             link_beats=len(self.estimator.chn),
             ant_beats=len(self.precoder.ant),
             status_entries=len(self.precoder.status),
+            alpha=self.alphas,
         )
         with open(os.path.join(out, "meta.json"), "w") as f:
             json.dump(meta, f, indent=1)
