@@ -344,7 +344,8 @@ module bz_pc_chain_tb;
     bit err;
     pc_access(1, addr, data, unused, err);
     check(err == expect_error, $sformatf(
-          "precoder write 0x%03h = %08h: PSLVERR %0d, expected %0d", addr, data, err, expect_error));
+          "precoder write 0x%03h = %08h: PSLVERR %0d, expected %0d", addr, data, err, expect_error
+          ));
   endtask
 
   task automatic pc_read(input logic [11:0] addr, output logic [31:0] data);
@@ -399,12 +400,19 @@ module bz_pc_chain_tb;
     logic [31:0] queue;
     logic [31:0] alpha;
     if (alpha_queue.size() == 0)
-      $fatal(1, "[tb] script line %0d: precoder push %0d before its estimator status entry",
-             script_number[pc], pc_pushes);
+      $fatal(
+          1,
+          "[tb] script line %0d: precoder push %0d before its estimator status entry",
+          script_number[pc],
+          pc_pushes
+      );
     alpha = alpha_queue.pop_front();
     check(alpha == expected_alpha, $sformatf(
-          "precoder descriptor %0d gets alpha %06h, the model's firmware pushes %06h", pc_pushes,
-          alpha, expected_alpha));
+          "precoder descriptor %0d gets alpha %06h, the model's firmware pushes %06h",
+          pc_pushes,
+          alpha,
+          expected_alpha
+          ));
     pc_write(PC_R_DESC_SIZE, size);
     pc_write(PC_R_DESC_ALPHA, alpha);
     pc_read(PC_R_QUEUE, queue);
@@ -434,14 +442,13 @@ module bz_pc_chain_tb;
     end
   endtask
 
-  task automatic do_check(input string block, input logic [11:0] addr,
-                          input logic [31:0] expected);
+  task automatic do_check(input string block, input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] value;
     if (block == "ce") ce_read(addr, value);
     else if (block == "pc") pc_read(addr, value);
     else $fatal(1, "[tb] unknown block %s", block);
-    check(value == expected, $sformatf("%s 0x%03h reads %08h, expected %08h", block, addr, value,
-                                       expected));
+    check(value == expected, $sformatf(
+          "%s 0x%03h reads %08h, expected %08h", block, addr, value, expected));
     checks++;
   endtask
 
@@ -586,8 +593,8 @@ module bz_pc_chain_tb;
       $display("[tb] case %s: stopped at script line %0d of %0d", case_name,
                pc < script_number.size() ? script_number[pc] : -1, script_line.size());
     end
-    check(alpha_queue.size() == 0, $sformatf("%0d alphas computed but never pushed",
-                                              alpha_queue.size()));
+    check(alpha_queue.size() == 0, $sformatf(
+          "%0d alphas computed but never pushed", alpha_queue.size()));
     u_link_sb.final_check();
     u_sb.final_check();
 
