@@ -17,6 +17,12 @@ dv/checkers/bz_ce_fft_chk.sv
 dv/checkers/bz_ce_cover_chk.sv
 dv/checkers/bz_ce_formal_props_chk.sv
 dv/checkers/bz_pc_top_chk.sv
+dv/checkers/bz_pc_ctrl_chk.sv
+dv/checkers/bz_pc_load_chk.sv
+dv/checkers/bz_pc_pow_chk.sv
+dv/checkers/bz_pc_sym_chk.sv
+dv/checkers/bz_pc_ant_chk.sv
+dv/checkers/bz_pc_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/ce_tb/bz_ce_tb_sb.sv
 dv/pc_tb/bz_pc_tb_src.sv
