@@ -27,7 +27,8 @@ PC_CASES := $(sort $(basename $(notdir $(wildcard $(PC_TB_CASE_SRC)/*.json))))
 endif
 PC_SEED ?= 1
 PC_EXTRA_RUNS ?= reset_mid@2@random reset_mid@3@ready mixed@2@stretch@burst mixed@3@random@burst \
-	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch
+	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch \
+	mixed_long@2@stretch@burst mixed_damage@3@random@burst early_end_held@2@random limits_commit@2@random
 PC_RUNS ?= $(foreach c,$(PC_CASES),$(c)@$(PC_SEED)) \
 	$(foreach r,$(PC_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(PC_CASES)),$(r)))
 
