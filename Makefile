@@ -100,6 +100,15 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 test-ce-quick:
 	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)" CE_FAIL_FAST=1
 
+# A quick subset of the precoder's top-level runs, for its mutants
+PC_QUICK_RUNS := every_n@1 mask_change@1 alpha_zero@1 limits_close@1 limits_commit@1 chn_short@1 \
+	chn_tags@1 sym_blocks@1 sym_tags@1 early_end_held@1 status_full@1 desc_refused@1 regs@1 \
+	reset_mid@1 out_sat@1 mixed@1
+
+.PHONY: test-pc-quick
+test-pc-quick:
+	$(MAKE) test-pc-top PC_RUNS="$(PC_QUICK_RUNS)" PC_FAIL_FAST=1
+
 # The estimator's and the precoder's proofs run with the detector's
 formal: formal-ce formal-pc
 
