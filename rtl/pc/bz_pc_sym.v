@@ -205,12 +205,19 @@ module bz_pc_sym (
   wire sym_xfer = sym_u_valid && ant_u_ready;
   wire sym_slot_ok = (sym_gap_q == {SYM_GAP_W{1'b0}}) && sym_cq_ready;
 
+  wire sym_first_now;
+  wire [PC_BLK_W-1:0] sym_issue_blk = sym_accept ? sym_head_blk : sym_cur_blk_q;
   wire [PC_UVEC_W-1:0] sym_dp_u;
   wire [PC_F_W-1:0] sym_dp_f;
 
-  // Ready depends on state alone: an issue slot in a block, every cycle
-  // while discarding
-  assign s_sym_tready = rst_n && (((sym_state_q == SYM_DATA) && sym_slot_ok) ||
+  // The first beat of a block that can start is taken as it is decided, so a
+  // stream at line rate sees no backpressure. A one-beat block goes the long
+  // way to keep its two errors in separate cycles.
+  assign sym_first_now = (sym_state_q == SYM_HEAD) && sym_act_q && sym_head_valid &&
+      !sym_behind && !sym_ahead && (sym_blk_next || sym_blk_ahead) && sym_beta_ok &&
+      sym_slot_ok && !sym_head_last;
+
+  assign s_sym_tready = rst_n && (sym_first_now || ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
                                   (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
 
   always @(*) begin
@@ -258,6 +265,9 @@ module bz_pc_sym (
             if (sym_beta_ok) begin
               sym_state_d = SYM_DATA;
               sym_accept = 1'b1;
+              sym_issue = sym_first_now;
+              sym_issue_data = sym_first_now;
+              sym_pop = sym_first_now;
               sym_err_event = sym_blk_ahead;
               sym_skip_event = sym_blk_ahead;
               sym_skip_amount = sym_head_blk - sym_blk_q;
@@ -391,9 +401,11 @@ module bz_pc_sym (
       if (sym_accept) begin
         sym_blk_q <= sym_head_blk + 1'b1;
         sym_cur_blk_q <= sym_head_blk;
-        sym_k_q <= {SYM_K_W{1'b0}};
-      end else if (sym_issue && !sym_issue_rel) begin
-        sym_k_q <= sym_k_q + 1'b1;
+      end
+
+      // Back to 0 after a block's last subcarrier, ready for the next block
+      if (sym_issue && !sym_issue_rel) begin
+        sym_k_q <= sym_at_last ? {SYM_K_W{1'b0}} : sym_k_q + 1'b1;
       end
 
       if (sym_issue) begin
@@ -468,7 +480,7 @@ module bz_pc_sym (
     sym_issue_last,
     sym_slot_erased,
     sym_slot_erased || sym_issue_rel,
-    sym_cur_blk_q,
+    sym_issue_blk,
     sym_tag_q,
     sym_slot_pair,
     sym_slot_ncode,

@@ -359,10 +359,8 @@ module bz_pc_sym_tb;
   int stall_cycles = 0;
 
   initial begin
-    int first_of_packet;
     @(posedge rst_n);
     repeat (3) @(posedge clk);
-    first_of_packet = 1;
     for (int i = 0; i < beat_count; i++) begin
       s_sym_tvalid <= 1'b0;
       repeat (beat_gap[i]) @(posedge clk);
@@ -372,10 +370,10 @@ module bz_pc_sym_tb;
       s_sym_tlast  <= beat_last[i];
       @(posedge clk);
       while (!s_sym_tready) begin
-        if (!first_of_packet) stall_cycles++;
+        // the very first beat may meet the first slot's record on its way
+        if (i > 0) stall_cycles++;
         @(posedge clk);
       end
-      first_of_packet = beat_last[i];
       if (beat_last[i]) pkt_end_cycle.push_back(cycle);
     end
     s_sym_tvalid <= 1'b0;
@@ -470,7 +468,7 @@ module bz_pc_sym_tb;
     end
     if (check_rate != 0 && stall_cycles != 0) begin
       errors++;
-      $error("symbol stream held back for %0d cycles inside packets", stall_cycles);
+      $error("symbol stream held back for %0d cycles", stall_cycles);
     end
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
