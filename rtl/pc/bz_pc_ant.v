@@ -37,6 +37,9 @@ module bz_pc_ant (
   `include "bz_pc_defs.vh"
 
   localparam integer ANT_K_W = PC_LOG2NMAX;
+  localparam [ANT_K_W-1:0] ANT_K_LAST_64 = 8'd63;
+  localparam [ANT_K_W-1:0] ANT_K_LAST_128 = 8'd127;
+  localparam [ANT_K_W-1:0] ANT_K_LAST_256 = 8'd255;
   localparam integer ANT_G_W = 3;
   localparam integer ANT_SH_W = 6;
   localparam integer ANT_PROD_W = PC_CHN_W + PC_U_W;
@@ -44,7 +47,8 @@ module bz_pc_ant (
   localparam integer ANT_S2_W = ANT_PROD_W + 2;
   localparam integer ANT_S3_W = ANT_PROD_W + 3;
   localparam integer ANT_XS_W = ANT_PROD_W + 4;
-  localparam integer ANT_Z_W = ANT_XS_W + 17;
+  localparam integer ANT_PRE_W = 17;
+  localparam integer ANT_Z_W = ANT_XS_W + ANT_PRE_W;
   localparam integer ANT_T_W = PC_OUT_W + 2;
   localparam integer ANT_NPART = 2 * PC_NGRP;
   localparam integer ANT_SAT_W = 5;
@@ -184,9 +188,9 @@ module bz_pc_ant (
 
   always @(*) begin
     case (ant_rec_ncode_q)
-      PC_N64:  ant_k_last = 8'd63;
-      PC_N128: ant_k_last = 8'd127;
-      default: ant_k_last = 8'd255;
+      PC_N64:  ant_k_last = ANT_K_LAST_64;
+      PC_N128: ant_k_last = ANT_K_LAST_128;
+      default: ant_k_last = ANT_K_LAST_256;
     endcase
   end
 
@@ -328,7 +332,7 @@ module bz_pc_ant (
     input [ANT_SH_W-1:0] sh;
     reg signed [ANT_Z_W-1:0] z;
     begin
-      z = $signed({value, 17'd0}) >>> sh;
+      z = $signed({value, {ANT_PRE_W{1'b0}}}) >>> sh;
       if (z > ANT_T_HI) begin
         ant_shift = ANT_T_HI[ANT_T_W-1:0];
       end else if (z < ANT_T_LO) begin

@@ -47,6 +47,9 @@ module bz_pc_sym (
   localparam integer SYM_Q_DEPTH = 4;
   localparam integer SYM_Q_ADDR_W = 2;
   localparam integer SYM_K_W = PC_LOG2NMAX;
+  localparam [SYM_K_W-1:0] SYM_K_LAST_64 = 8'd63;
+  localparam [SYM_K_W-1:0] SYM_K_LAST_128 = 8'd127;
+  localparam [SYM_K_W-1:0] SYM_K_LAST_256 = 8'd255;
   localparam integer SYM_GAP_W = 3;
   localparam integer SYM_STATE_W = 3;
 
@@ -222,9 +225,9 @@ module bz_pc_sym (
 
   always @(*) begin
     case (sym_slot_ncode)
-      PC_N64:  sym_k_last = 8'd63;
-      PC_N128: sym_k_last = 8'd127;
-      default: sym_k_last = 8'd255;
+      PC_N64:  sym_k_last = SYM_K_LAST_64;
+      PC_N128: sym_k_last = SYM_K_LAST_128;
+      default: sym_k_last = SYM_K_LAST_256;
     endcase
   end
 

@@ -19,7 +19,9 @@ module bz_pc_sym_dp (
 
   `include "bz_pc_defs.vh"
 
-  localparam integer DP_P_W = PC_SYM_W + 17;
+  localparam integer DP_BM_OP_W = PC_BM_W + 1;
+  localparam integer DP_SB_SHIFT = 15;
+  localparam integer DP_P_W = PC_SYM_W + DP_BM_OP_W;
   localparam integer DP_SB_W = PC_U_W;
   localparam integer DP_PROD_W = 2 * PC_AM_W;
   localparam integer DP_S1_W = DP_PROD_W + 1;
@@ -38,7 +40,7 @@ module bz_pc_sym_dp (
   localparam signed [DP_FB_W-1:0] DP_F_HI = {{(DP_FB_W - PC_F_W) {PC_F_MAX[PC_F_W-1]}}, PC_F_MAX};
   localparam integer DP_G_BASE_INT = PC_U_W - 2;
   localparam [DP_G_W-1:0] DP_G_BASE = DP_G_BASE_INT[DP_G_W-1:0];
-  localparam signed [DP_P_W-1:0] DP_SB_HALF = 1 <<< 14;
+  localparam signed [DP_P_W-1:0] DP_SB_HALF = 1 <<< (DP_SB_SHIFT - 1);
   localparam signed [DP_T_W-1:0] DP_T_ONE = 1;
   localparam signed [DP_T_W-1:0] DP_U_HI = (1 <<< (PC_U_W - 1)) - 1;
   localparam signed [DP_T_W-1:0] DP_U_LO = -(1 <<< (PC_U_W - 1));
@@ -123,7 +125,7 @@ module bz_pc_sym_dp (
   generate
     for (gu = 0; gu < 2 * PC_NUSR; gu = gu + 1) begin : g_scale
       bz_mul #(
-          .A_W(17),
+          .A_W(DP_BM_OP_W),
           .B_W(PC_SYM_W)
       ) u_mul (
           .clk  (clk),
@@ -184,7 +186,7 @@ module bz_pc_sym_dp (
       dp_a_q <= dp_zero ? {PC_A_EA_LSB{1'b0}} : inv_a_sym_rdata[PC_A_EA_LSB-1:0];
       dp_fbase_q <= dp_f_raw;
       for (i = 0; i < 2 * PC_NUSR; i = i + 1) begin
-        dp_sb_q[i] <= dp_sb_next[i][15+:DP_SB_W];
+        dp_sb_q[i] <= dp_sb_next[i][DP_SB_SHIFT+:DP_SB_W];
       end
     end
     if (dp_row_act_q && dp_row_q == DP_ROW_LAST) begin
