@@ -56,11 +56,17 @@ include dv/unit/solver/unit.mk
 include dv/unit/scal/unit.mk
 include dv/unit/xform/unit.mk
 include dv/unit/ce_fft/unit.mk
+include dv/unit/pc_load/unit.mk
+include dv/unit/pc_inv/unit.mk
+include dv/unit/pc_pow/unit.mk
 include dv/unit/pc_sym/unit.mk
 include dv/tb/tb.mk
 include dv/ce_tb/tb.mk
 include dv/ce_tb/perf.mk
 include dv/ce_chain/chain.mk
+include dv/pc_model/model.mk
+include dv/pc_tb/tb.mk
+include dv/pc_tb/perf.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
