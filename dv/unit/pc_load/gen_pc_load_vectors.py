@@ -87,9 +87,11 @@ def gram_of(h_re, h_im, mask, alpha):
     return arith.gram(k_re, k_im, mask, alpha)
 
 
-def add_loaded(w, rng, n, style="random"):
-    mask = int(rng.integers(0, 256)) if rng.random() < 0.6 else 0xFF
-    alpha = int(rng.choice([0, 1, int(rng.integers(0, 1 << 24)), (1 << 24) - 1]))
+def add_loaded(w, rng, n, style="random", mask=None, alpha=None):
+    if mask is None:
+        mask = int(rng.integers(0, 256)) if rng.random() < 0.6 else 0xFF
+    if alpha is None:
+        alpha = int(rng.choice([0, 1, int(rng.integers(0, 1 << 24)), (1 << 24) - 1]))
     blocks = int(rng.integers(1, 15))
     h_re, h_im, beats = slot_beats(rng, n, style)
     g = gram_of(h_re, h_im, mask, alpha)
@@ -149,6 +151,14 @@ def add_ahead(w, rng, skip, n):
     add_loaded(w, rng, n)
 
 
+def add_ahead_erased(w, rng, skip):
+    """A one-beat packet ahead by skip, which then erases its own slot."""
+    for _ in range(skip):
+        add_skipped(w, rng, 64)
+    w.errors += 1
+    add_erased(w, rng, 64, 1, 0)
+
+
 def scenario(name, rng):
     w = Writer()
     if name == "basic":
@@ -156,6 +166,10 @@ def scenario(name, rng):
         add_loaded(w, rng, 64, "edge")
         for _ in range(4):
             add_loaded(w, rng, 64)
+        # No active user, one active user, and the largest alpha on weak users
+        add_loaded(w, rng, 64, mask=0x00)
+        add_loaded(w, rng, 64, mask=0x20, alpha=0)
+        add_loaded(w, rng, 64, mask=0x0F, alpha=(1 << 24) - 1)
         add_loaded(w, rng, 128)
         add_loaded(w, rng, 256)
     elif name == "errors":
@@ -176,6 +190,24 @@ def scenario(name, rng):
         add_behind(w, rng, 2, 3)
         add_ahead(w, rng, 1, 64)
         add_loaded(w, rng, 64)
+        # Erases a few beats after a subcarrier's last beat, with its sums
+        # still in the Gram engine, and on a subcarrier's last beat
+        add_erased(w, rng, 64, 64 * 5 + 5, 64 * 5 + 4)
+        add_erased(w, rng, 64, 64 * 4, 64 * 4 - 1)
+        add_loaded(w, rng, 64)
+        add_erased(w, rng, 128, 64 * 9 + 12, 64 * 9 + 11)
+        add_loaded(w, rng, 64)
+    elif name == "crowd":
+        # Many slots ended at once behind a slow symbols unit
+        for _ in range(5):
+            add_ahead_erased(w, rng, 3)
+        for _ in range(3):
+            for _ in range(3):
+                add_erased(w, rng, 64, 1, 0)
+            add_ahead(w, rng, 3, 64)
+            add_ahead(w, rng, 3, 64)
+            add_behind(w, rng, 2, 2)
+            add_erased(w, rng, 64, 130, 129)
     elif name == "random":
         for _ in range(24):
             pick = rng.random()
