@@ -119,14 +119,20 @@ MUTANT_JOBS ?= $(shell nproc)
 # The estimator's own table, dv/mutants/ce_mutants.tsv
 CE_MUTANT_UNITS ?= ctrl in idft noise dft out fft
 
-.PHONY: mutants mutants-detector mutants-estimator
-mutants: mutants-detector mutants-estimator
+# The precoder's own table, dv/mutants/pc_mutants.tsv
+PC_MUTANT_UNITS ?= ctrl load inv pow sym ant
+
+.PHONY: mutants mutants-detector mutants-estimator mutants-precoder
+mutants: mutants-detector mutants-estimator mutants-precoder
 
 mutants-detector:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 mutants-estimator:
 	$(PYTHON) scripts/mutants.py run --block estimator --units $(CE_MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+mutants-precoder:
+	$(PYTHON) scripts/mutants.py run --block precoder --units $(PC_MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
