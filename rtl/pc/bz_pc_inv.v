@@ -33,6 +33,7 @@ module bz_pc_inv (
   `include "bz_pc_defs.vh"
 
   localparam integer INV_NENG = 7;
+  localparam integer INV_NPAD = 8;
   localparam integer INV_ENG_W = 3;
   localparam [INV_ENG_W-1:0] INV_ENG_LAST = 3'd6;
   localparam integer INV_Q_W = 3;
@@ -92,8 +93,8 @@ module bz_pc_inv (
   reg [INV_NENG-1:0] eng_busy_q;
   reg [INV_NENG-1:0] eng_ready_q;
   reg [INV_NENG-1:0] eng_written_q;
-  reg [PC_AADDR_W-1:0] eng_k_q[0:INV_NENG-1];
-  reg eng_pair_q[0:INV_NENG-1];
+  wire [INV_NENG*PC_AADDR_W-1:0] eng_k;
+  wire [INV_NENG-1:0] eng_pair;
   wire [INV_NENG-1:0] eng_start;
   wire [INV_NENG-1:0] eng_done;
   wire [INV_NENG*PC_AWORD_W-1:0] eng_aword;
@@ -106,7 +107,7 @@ module bz_pc_inv (
   reg wr_pair_q;
   reg [PC_AADDR_W-1:0] wr_addr_q;
   reg [PC_AWORD_W-1:0] wr_data_q;
-  wire wr_start = eng_ready_q[wr_ptr_q];
+  wire wr_start;
 
   // Token queue
   wire tokq_in_ready;
@@ -124,7 +125,7 @@ module bz_pc_inv (
   reg [INV_PEND_W-1:0] clamp_pend_q;
   reg [INV_DRAIN_W-1:0] clamp_drain_q;
   reg [INV_CLAMP_W-1:0] clamp_out_q;
-  wire [INV_CLAMP_W-1:0] clamp_tok = eng_clamp[INV_CLAMP_W*rel_ptr_q+:INV_CLAMP_W];
+  wire [INV_CLAMP_W-1:0] clamp_tok;
   wire [INV_PEND_W-1:0] clamp_sum;
   wire [INV_DRAIN_W-1:0] clamp_step;
 
@@ -141,6 +142,19 @@ module bz_pc_inv (
   reg [PC_AWORD_W-1:0] pow_rdata_q;
   reg [PC_AWORD_W-1:0] sym_rdata_q;
 
+  // Per-engine state padded to eight entries, so that no pointer reads past
+  // the end. The spare entry reads as busy and never ready.
+  wire [INV_NPAD-1:0] busy_pad = {{(INV_NPAD - INV_NENG) {1'b1}}, eng_busy_q};
+  wire [INV_NPAD-1:0] ready_pad = {{(INV_NPAD - INV_NENG) {1'b0}}, eng_ready_q};
+  wire [INV_NPAD-1:0] written_pad = {{(INV_NPAD - INV_NENG) {1'b0}}, eng_written_q};
+  wire [INV_NPAD-1:0] pair_pad = {{(INV_NPAD - INV_NENG) {1'b0}}, eng_pair};
+  wire [INV_NPAD*PC_AADDR_W-1:0] k_pad = {{((INV_NPAD - INV_NENG) * PC_AADDR_W) {1'b0}}, eng_k};
+  wire [INV_NPAD*INV_CLAMP_W-1:0] clamp_pad = {{((INV_NPAD - INV_NENG) * INV_CLAMP_W) {1'b0}}, eng_clamp};
+  wire [INV_NPAD*PC_AWORD_W-1:0] aword_pad = {{((INV_NPAD - INV_NENG) * PC_AWORD_W) {1'b0}}, eng_aword};
+
+  assign wr_start  = ready_pad[wr_ptr_q];
+  assign clamp_tok = clamp_pad[INV_CLAMP_W*rel_ptr_q+:INV_CLAMP_W];
+
   function automatic [INV_ENG_W-1:0] next_eng;
     input [INV_ENG_W-1:0] e;
     begin
@@ -151,7 +165,7 @@ module bz_pc_inv (
   // Intake: a C word needs a free engine and the front end, an abort token
   // only room in the queue. Both wait for the same condition, which keeps
   // ready independent of the token.
-  assign inv_c_ready = c_open_q && tokq_in_ready && !fe_busy && !eng_busy_q[take_ptr_q];
+  assign inv_c_ready = c_open_q && tokq_in_ready && !fe_busy && !busy_pad[take_ptr_q];
 
   // Closed in reset
   always @(posedge clk or negedge rst_n) begin
@@ -192,13 +206,6 @@ module bz_pc_inv (
     end
   end
 
-  always @(posedge clk) begin
-    if (fe_take) begin
-      eng_k_q[take_ptr_q] <= ld_c_tok[PC_TOK_K_LSB+:PC_AADDR_W];
-      eng_pair_q[take_ptr_q] <= ld_c_tok[PC_TOK_PAIR_BIT];
-    end
-  end
-
   // Engine states: busy from the take until the token leaves, ready from the
   // end of the run until the write, written from the write until the token
   // leaves
@@ -225,7 +232,21 @@ module bz_pc_inv (
   genvar e;
   generate
     for (e = 0; e < INV_NENG; e = e + 1) begin : g_eng
+      reg [PC_AADDR_W-1:0] tok_k_q;
+      reg tok_pair_q;
+
       assign eng_start[e] = fe_load && (load_ptr_q == e);
+
+      // Subcarrier and pair of the engine's token
+      always @(posedge clk) begin
+        if (fe_take && (take_ptr_q == e)) begin
+          tok_k_q <= ld_c_tok[PC_TOK_K_LSB+:PC_AADDR_W];
+          tok_pair_q <= ld_c_tok[PC_TOK_PAIR_BIT];
+        end
+      end
+
+      assign eng_k[PC_AADDR_W*e+:PC_AADDR_W] = tok_k_q;
+      assign eng_pair[e] = tok_pair_q;
 
       bz_pc_inv_eng u_eng (
           .clk      (clk),
@@ -260,9 +281,9 @@ module bz_pc_inv (
   always @(posedge clk) begin
     if (wr_start) begin
       wr_eng_q  <= wr_ptr_q;
-      wr_pair_q <= eng_pair_q[wr_ptr_q];
-      wr_addr_q <= eng_k_q[wr_ptr_q];
-      wr_data_q <= eng_aword[PC_AWORD_W*wr_ptr_q+:PC_AWORD_W];
+      wr_pair_q <= pair_pad[wr_ptr_q];
+      wr_addr_q <= k_pad[PC_AADDR_W*wr_ptr_q+:PC_AADDR_W];
+      wr_data_q <= aword_pad[PC_AWORD_W*wr_ptr_q+:PC_AWORD_W];
     end
   end
 
@@ -283,7 +304,7 @@ module bz_pc_inv (
       .fifo_level    (tokq_level)
   );
 
-  assign inv_tok_valid = tokq_out_valid && (tok_abort || eng_written_q[rel_ptr_q]);
+  assign inv_tok_valid = tokq_out_valid && (tok_abort || written_pad[rel_ptr_q]);
   assign inv_tok = tokq_out;
 
   always @(posedge clk or negedge rst_n) begin
