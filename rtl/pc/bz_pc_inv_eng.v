@@ -176,7 +176,9 @@ module bz_pc_inv_eng (
   reg signed [ENG_ACC_W-1:0] s3_im;
   reg s3_cin;
   reg s3_valid;
-  reg s3_first;
+  // One copy for each part of the accumulator, against the select's fan-out
+  (* keep *) reg s3_first_re;
+  (* keep *) reg s3_first_im;
   reg [2:0] s3_post;
   reg [ENG_ADDR_W-1:0] s3_dest;
   reg [ENG_IDX_W-1:0] s3_idx1;
@@ -187,8 +189,6 @@ module bz_pc_inv_eng (
   // Accumulate stage
   reg signed [ENG_ACC_W-1:0] acc_re_q;
   reg signed [ENG_ACC_W-1:0] acc_im_q;
-  wire signed [ENG_ACC_W-1:0] acc_base_re = s3_first ? {ENG_ACC_W{1'b0}} : acc_re_q;
-  wire signed [ENG_ACC_W-1:0] acc_base_im = s3_first ? {ENG_ACC_W{1'b0}} : acc_im_q;
   reg s4_last;
   reg [2:0] s4_post;
   reg [ENG_ADDR_W-1:0] s4_dest;
@@ -450,7 +450,8 @@ module bz_pc_inv_eng (
       s3_im  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
       s3_cin <= 1'b0;
     end
-    s3_first <= s2_first;
+    s3_first_re <= s2_first;
+    s3_first_im <= s2_first;
     s3_post <= s2_post;
     s3_dest <= s2_dest;
     s3_idx1 <= s2_idx1;
@@ -460,10 +461,19 @@ module bz_pc_inv_eng (
   end
 
   // Accumulate. Every sum starts with its first term, so idle cycles may
-  // leave anything here.
+  // leave anything here. The first-term select comes after the adder, which
+  // keeps its fan-out off the accumulator loop.
   always @(posedge clk) begin
-    acc_re_q <= acc_base_re + s3_re + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
-    acc_im_q <= acc_base_im + s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    if (s3_first_re) begin
+      acc_re_q <= s3_re + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    end else begin
+      acc_re_q <= acc_re_q + s3_re + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    end
+    if (s3_first_im) begin
+      acc_im_q <= s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    end else begin
+      acc_im_q <= acc_im_q + s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
+    end
     s4_post <= s3_post;
     s4_dest <= s3_dest;
     s4_idx1 <= s3_idx1;
