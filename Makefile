@@ -46,7 +46,7 @@ elab-precoder:
 	$(SYNTH_LINT) --top bz_pc_top -f rtl/precoder.f
 
 # Self-checking tests: model, unit testbenches, top level
-TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain
+TEST_TARGETS := test-model test-solver test-scal test-xform test-top test-dist test-ce-model test-ce-top test-ce-chain test-pc-model test-pc-top test-pc-chain
 test: $(TEST_TARGETS)
 
 include dv/model/model.mk
@@ -67,6 +67,7 @@ include dv/ce_chain/chain.mk
 include dv/pc_model/model.mk
 include dv/pc_tb/tb.mk
 include dv/pc_tb/perf.mk
+include dv/pc_chain/chain.mk
 include tools/gl.mk
 include dv/tb_dist/tb.mk
 include dv/perf/perf.mk
@@ -75,9 +76,10 @@ include dv/formal/ce_formal.mk
 include dv/formal/pc_formal.mk
 include dv/cov/cov.mk
 include dv/cov/ce_cov.mk
+include dv/cov/pc_cov.mk
 
 # The estimator's coverage runs before the detector's report is judged
-coverage: | coverage-ce
+coverage: | coverage-ce coverage-pc
 
 # A quick subset of the top-level runs, for the mutants
 QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \
@@ -97,6 +99,15 @@ CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1
 .PHONY: test-ce-quick
 test-ce-quick:
 	$(MAKE) test-ce-top CE_RUNS="$(CE_QUICK_RUNS)" CE_FAIL_FAST=1
+
+# A quick subset of the precoder's top-level runs, for its mutants
+PC_QUICK_RUNS := every_n@1 mask_change@1 alpha_zero@1 limits_close@1 limits_commit@1 chn_short@1 \
+	chn_tags@1 sym_blocks@1 sym_tags@1 early_end_held@1 status_full@1 desc_refused@1 regs@1 \
+	reset_mid@1 out_sat@1 mixed@1
+
+.PHONY: test-pc-quick
+test-pc-quick:
+	$(MAKE) test-pc-top PC_RUNS="$(PC_QUICK_RUNS)" PC_FAIL_FAST=1
 
 # The estimator's and the precoder's proofs run with the detector's
 formal: formal-ce formal-pc
