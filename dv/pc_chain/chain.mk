@@ -42,12 +42,15 @@ pc_chain_run_args = +case_dir=$(PC_CHAIN_CASES_DIR)/$(pc_chain_case) +case=$(pc_
 	+sink=$(pc_chain_sink) +seed=$(pc_chain_seed) +cycle_limit=$(call pc_chain_meta,int(m['cycle_limit']),0)
 
 # One simulation from a random initial state. The run passes when the
-# simulator exits 0 and the testbench printed its PASSED line.
+# simulator exits 0, the testbench printed its PASSED line and the log holds
+# no simulator error, so a failed assertion of a bound unit checker, which the
+# testbench does not count, still fails the run.
 $(PC_CHAIN_BUILD)/runs/%.result: pc-chain-force | $(PC_CHAIN_STAMPS)
 	@mkdir -p $(@D)
 	@if [ -f $(PC_CHAIN_BUILD)/gen/$(pc_chain_case).stamp ] && \
 	  $(call sim_cmd,$(PC_CHAIN_FILELIST),$(PC_CHAIN_TOP),$(pc_chain_seed),$(SIM_RANDOM_INIT_OPT)$(pc_chain_seed) $(pc_chain_run_args)) \
-	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_chain_case): PASSED" $(@:.result=.log); \
+	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_chain_case): PASSED" $(@:.result=.log) && \
+	  ! grep -Eq "$(SIM_ERROR_RE)" $(@:.result=.log); \
 	then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$$(cat $@) $*"
 
