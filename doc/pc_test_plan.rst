@@ -122,6 +122,20 @@ The line-rate cases ``perf/rate_n64``, ``perf/rate_n128`` and
 always valid and a ready sink, and ``perf/n_change`` changes N between slots
 at line rate.
 
+Chained test
+------------
+
+``make test-pc-chain`` runs the channel estimator into the precoder, the
+estimator's ``m_chn`` driving the precoder's ``s_chn`` directly
+(``dv/pc_chain``). Its firmware reads each slot's estimator status entry and
+sets the precoder's alpha from the noise estimate (``alpha = 8 noise_var``,
+0 for an erased slot) before it pushes the precoder's descriptor. Every
+channel beat between the blocks, every status entry of both blocks and every
+antenna beat is checked against the two models chained. The cases change N
+and masks between slots, and each of ``mixed`` and ``n256`` has a pilot slot
+that the estimator erases, which reaches the precoder as the one-beat erase
+packet.
+
 Checkers
 --------
 
