@@ -27,7 +27,8 @@ PC_CASES := $(sort $(basename $(notdir $(wildcard $(PC_TB_CASE_SRC)/*.json))))
 endif
 PC_SEED ?= 1
 PC_EXTRA_RUNS ?= reset_mid@2@random reset_mid@3@ready mixed@2@stretch@burst mixed@3@random@burst \
-	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch
+	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch \
+	mixed_long@2@stretch@burst mixed_damage@3@random@burst early_end_held@2@random limits_commit@2@random
 PC_RUNS ?= $(foreach c,$(PC_CASES),$(c)@$(PC_SEED)) \
 	$(foreach r,$(PC_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(PC_CASES)),$(r)))
 
@@ -64,14 +65,32 @@ pc_run_args = +case_dir=$(PC_TB_CASES_DIR)/$(pc_case) +case=$(pc_case) +sink=$(p
 	$(if $(pc_sink_forced),,$(PC_TB_ARGS_$(pc_case))) $(PC_TB_DEFINES)
 
 # One simulation from a random initial state. The run passes when the
-# simulator exits 0 and the testbench printed its PASSED line.
+# simulator exits 0 and the testbench printed its PASSED line. A case with
+# synchronized commits runs again with the beta-step starts the run before
+# recorded, until the starts it aims at are the ones it sees (at most
+# PC_PLAN_PASSES runs), because the starts cannot be told ahead at the ports.
+# pc_plan_loop(command that passes or fails, plan, record) leaves ok at 1 when
+# the last run passed and run at the number of runs; another build of the
+# testbench (coverage) can run its cases the same way.
+PC_PLAN_PASSES ?= 4
+
+pc_plan_loop = rm -f $(2) $(3); run=1; \
+	while :; do \
+	  ok=0; if $(1); then ok=1; fi; \
+	  if [ ! -s $(3) ] || cmp -s $(2) $(3) || [ $$run -ge $(PC_PLAN_PASSES) ]; then break; fi; \
+	  mv $(3) $(2); run=$$((run + 1)); \
+	done
+
+pc_plan_args = +beta_plan=$(1).plan +beta_record=$(1).record
+
 $(PC_TB_BUILD)/runs/%.result: pc-tb-force | $(PC_TB_STAMPS)
 	@mkdir -p $(@D)
-	@if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
-	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args)) \
-	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log); \
-	then echo PASS > $@; else echo FAIL > $@; fi; \
-	echo "$$(cat $@) $*"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
+	@$(call pc_plan_loop,[ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
+	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args) \
+	    $(call pc_plan_args,$(@:.result=))) \
+	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log),$(@:.result=.plan),$(@:.result=.record)); \
+	if [ $$ok -eq 1 ]; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$$(cat $@) $*$$([ $$run -gt 1 ] && echo " ($$run runs to place the commits)")"$(if $(PC_FAIL_FAST),; grep -q PASS $@)
 
 pc_judge = pass=0; fail=0; \
 	for r in $(1); do \
