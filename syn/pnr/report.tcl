@@ -1,6 +1,11 @@
 # Sign-off figures of a routed unit, after the final extraction
 
 set block [ord::get_db_block]
+
+# Port clock on the routed tree
+set ::port_clock_signoff 1
+source [file join [file dirname [info script]] port_clock.tcl]
+align_port_clock
 set out [open $::env(REPORTS_DIR)/bz_signoff.rpt w]
 
 # Logic cells and macros, without taps, fillers and decaps
