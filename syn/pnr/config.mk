@@ -62,6 +62,14 @@ endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
+# With 50 ps of hold uncertainty nearly every register of the distributed
+# normalize path needs a hold buffer (18,494 of its 18,571), more than the
+# flow's cap of 20 % of the cells, and the first layout stopped there and
+# routed 0.3 ps short. Its repair after the tree may add twice as many.
+ifeq ($(BZ_UNIT),bz_chan_dnorm)
+export BZ_HOLD_BUFFER_PERCENT = 40
+endif
+
 # The port clock takes the unit's own tree once it is built, so the repair
 # after the tree runs in the hook, after that step, rather than before it
 export SKIP_CTS_REPAIR_TIMING = 1

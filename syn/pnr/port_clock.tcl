@@ -33,6 +33,10 @@ if {[info exists ::port_clock_signoff]} {
 }
 
 align_port_clock
-repair_timing_helper
+if {[info exists ::env(BZ_HOLD_BUFFER_PERCENT)]} {
+  repair_timing_helper -max_buffer_percent $::env(BZ_HOLD_BUFFER_PERCENT)
+} else {
+  repair_timing_helper
+}
 detailed_placement
 check_placement -verbose
