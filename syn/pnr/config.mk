@@ -65,8 +65,9 @@ export SETUP_SLACK_MARGIN ?= 0
 # With 50 ps of hold uncertainty nearly every register of the distributed
 # normalize path needs a hold buffer (18,494 of its 18,571), more than the
 # flow's cap of 20 % of the cells, and the first layout stopped there and
-# routed 0.3 ps short. Its repair after the tree may add twice as many.
-ifeq ($(BZ_UNIT),bz_chan_dnorm)
+# routed 0.3 ps short. Its repair after the tree, and that of the channel
+# unit, which holds the same path, may add twice as many.
+ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
 endif
 
