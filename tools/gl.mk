@@ -61,12 +61,15 @@ gl-ce-smoke: $(GL_CE_NETLIST) $(CE_TB_BUILD)/gen/smoke.stamp
 # The precoder's netlist (make synth-precoder) from X, and one slot at N = 64
 # with one block through its top-level testbench. The unit checkers and cover
 # points bind to internal nets of the RTL, so this run binds the port checker
-# alone.
+# alone. Another case of the testbench can be given, for example
+# GL_PC_SMOKE_CASE=dv/tests/cases/pc/every_n.json.
 GL_PC_NETLIST ?= $(SYN_PC_NETLIST)
 GL_PC_SIM = $(SIM_RUN) -nospecify $(foreach f,$(GL_CELLS),-v $(f)) -f dv/gl/gl.f $(GL_PC_NETLIST)
-GL_PC_CASE_DIR := $(PC_TB_CASES_DIR)/gl_smoke
+GL_PC_SMOKE_CASE ?= dv/gl/pc_smoke.json
+GL_PC_SMOKE_NAME = gl_$(basename $(notdir $(GL_PC_SMOKE_CASE)))
+GL_PC_CASE_DIR = $(PC_TB_CASES_DIR)/$(GL_PC_SMOKE_NAME)
 GL_PC_SMOKE_META = $(GL_PC_CASE_DIR)/meta.json
-GL_PC_SMOKE_ARGS = +case_dir=$(GL_PC_CASE_DIR) +case=gl_smoke +seed=$(GL_SMOKE_SEED) \
+GL_PC_SMOKE_ARGS = +case_dir=$(GL_PC_CASE_DIR) +case=$(GL_PC_SMOKE_NAME) +seed=$(GL_SMOKE_SEED) \
 	+sink=$$($(PYTHON) -c "import json; print(json.load(open('$(GL_PC_SMOKE_META)')).get('sink_mode') or 'random')") \
 	+sym=$$($(PYTHON) -c "import json; print(json.load(open('$(GL_PC_SMOKE_META)')).get('sym_mode') or 'paced')") \
 	+cycle_limit=$$($(PYTHON) -c "import json; print(int(json.load(open('$(GL_PC_SMOKE_META)'))['cycle_limit']))")
@@ -75,11 +78,11 @@ GL_PC_SMOKE_ARGS = +case_dir=$(GL_PC_CASE_DIR) +case=gl_smoke +seed=$(GL_SMOKE_S
 
 gl: gl-pc-reset gl-pc-smoke
 
-$(GL_PC_SMOKE_META): dv/gl/pc_smoke.json $(PC_TB_MODEL_SRC)
+$(GL_PC_SMOKE_META): $(GL_PC_SMOKE_CASE) $(PC_TB_MODEL_SRC)
 	rm -rf $(@D)
 	mkdir -p $(@D) $(GL_BUILD)
-	$(PC_TB_GEN) --case $< --out $(@D) > $(GL_BUILD)/pc_smoke_gen.log 2>&1 \
-	  || { tail -n 20 $(GL_BUILD)/pc_smoke_gen.log; rm -f $@; exit 1; }
+	$(PC_TB_GEN) --case $< --out $(@D) > $(GL_BUILD)/$(GL_PC_SMOKE_NAME)_gen.log 2>&1 \
+	  || { tail -n 20 $(GL_BUILD)/$(GL_PC_SMOKE_NAME)_gen.log; rm -f $@; exit 1; }
 
 gl-pc-reset: $(GL_PC_NETLIST)
 	@mkdir -p $(GL_BUILD)
@@ -91,5 +94,5 @@ gl-pc-smoke: $(GL_PC_NETLIST) $(GL_PC_SMOKE_META)
 	@mkdir -p $(GL_BUILD)
 	@if $(PNR_TIME) $(GL_PC_SIM) -f dv/gl/pc_tb.f $(SIM_TOP_OPT) $(PC_TB_TOP) \
 	  $(SIM_SEED_OPT) $(GL_SMOKE_SEED) $(GL_PC_SMOKE_ARGS) \
-	  > $(GL_BUILD)/pc_smoke.log 2>&1 && grep -q "case gl_smoke: PASSED" $(GL_BUILD)/pc_smoke.log; \
-	then echo "PASS gl-pc-smoke"; else tail -n 20 $(GL_BUILD)/pc_smoke.log; echo "FAIL gl-pc-smoke"; exit 1; fi
+	  > $(GL_BUILD)/$(GL_PC_SMOKE_NAME).log 2>&1 && grep -q "case $(GL_PC_SMOKE_NAME): PASSED" $(GL_BUILD)/$(GL_PC_SMOKE_NAME).log; \
+	then echo "PASS gl-pc-smoke $(GL_PC_SMOKE_NAME)"; else tail -n 20 $(GL_BUILD)/$(GL_PC_SMOKE_NAME).log; echo "FAIL gl-pc-smoke $(GL_PC_SMOKE_NAME)"; exit 1; fi
