@@ -203,53 +203,74 @@ and BC corners at 480 MHz, and `scripts/pnr_check.py` fails the target on any
 miss or on a report section it cannot read. The central build is about 1.4
 million cells, so it is laid out unit by unit. The solver (about 720,000
 cells) is laid out by its front end, one LDL column (column 0) and its back
-end, the transform engine by its IDFT and DFT pipelines (wrappers in
-`syn/pnr/parts`, the input buffer and output registers around them have no
-layout of their own), and the distributed build's normalize path as a part of
-the channel unit. DRC is the router's own check, and no KLayout DRC or LVS
-was run. `make equiv-UNIT` proves the routed netlist equal to the unit's RTL
-from reset, with registers matched freely and the RAM macros compared at
-their pins.
+end, and the distributed build's normalize path as a part of the channel
+unit (`chan_dnorm`). The transform engine is laid out whole, with its input
+buffer and output registers. DRC is the router's own check, and no KLayout
+DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
+unit's RTL from reset, with registers matched freely and the RAM macros
+compared at their pins.
 
-Every layout below was made from one commit, e3edafb (the solver clean-up
-and the column's registered port events), with the layout settings of
-c1e6493. The H^H read was registered at both ports of the channel unit
-after these layouts, which changed the channel unit and the matched filter,
-and neither was laid out again.
+Unit ports are timed against a virtual clock, `clk_port`, that stands for
+the neighbours' registers on the same balanced tree. The layout gives it the
+unit's own tree as source latency, the median clock arrival at the registers
+at WC. It sets the figure after clock tree synthesis, for the repair, and
+again on the routed tree for the sign-off figures (`syn/pnr/port_clock.tcl`),
+because the routed tree came out up to 120 ps faster than the first estimate.
+In register terms an input has 945 ps outside the unit and an output 1,240
+ps, so a driver (793 ps from its clock to the port) and a receiver (1,088 ps
+from the port to its register, setup and uncertainty included) that both meet
+their budgets leave 150 ps for the wire. `syn/bz.sdc` shows the arithmetic.
+The minimum delays cover the 50 ps hold uncertainty once per connection: an
+output must change no earlier than 30 ps after its own edge at BC, and an
+input may change 30 ps after the edge. With ports timed this way, hold repair
+keeps the flow's cap on buffers, except in the channel unit and its normalize
+path (see the known issues). The solver column's `col_p_in` now takes 518 ps
+to its registers, setup and uncertainty included, and the column has 37 %
+fewer cells than with the old constraints.
 
-| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| ctrl | `make pnr-ctrl` | 10,028 | 1,227 | +239.2 | +88.0 | +516.3 | +23.5 | 0 | proved | pass |
-| mf | `make pnr-mf` | 242,539 | 29,991 | +83.9 | +93.2 | +365.2 | +16.0 | 0 | proved | pass |
-| seq | `make pnr-seq` | 141,880 | 45,630 | -59.3 | +15.3 | +701.8 | +2.2 | 0 | proved | misses setup on one input port path |
-| solver front end | `make pnr-sol_front` | 127,337 | 15,546 | +216.5 | +75.2 | +823.4 | +12.0 | 0 | proved | pass |
-| solver column 0 | `make pnr-sol_col` | 271,936 | 30,716 | -49.2 | +93.3 | +760.6 | +17.1 | 0 | proved | misses setup on input port paths |
-| solver back end | `make pnr-sol_back` | 112,147 | 14,489 | +292.5 | +90.0 | +839.8 | +17.4 | 0 | proved | pass |
-| xform IDFT pipeline | `make pnr-xf_idft` | 110,963 | 17,589 | +131.2 | +53.4 | +792.5 | +14.4 | 0 | proved | pass |
-| xform DFT pipeline | `make pnr-xf_dft` | 95,412 | 16,314 | +187.5 | +46.1 | +791.4 | +11.6 | 0 | proved | pass |
-| demap | `make pnr-demap` | 90,304 | 16,240 | +98.5 | +87.8 | +401.6 | +17.0 | 0 | proved | pass |
-| comb | `make pnr-comb` | 91,647 | 11,228 | +227.9 | +96.1 | +447.7 | +20.5 | 0 | proved | pass |
-| chan normalize path | `make pnr-chan_dnorm` | 155,799 | 56,832 | -98.9 | +41.7 | +713.5 | +19.7 | 0 | proved | misses setup between registers |
-| chan | `make pnr-chan` | | | | | | | | | no routed layout |
+Every layout below was made from RTL commit 8ee5b23, the normalize path's
+extra stage, which is the last commit that changed `rtl/`, with the
+constraints and layout settings of this branch. The sign-off figures of
+ctrl, seq and the solver column were taken again by `make pnr-signoff-UNIT`
+once the port clock was aligned on the routed tree. Earlier attempts with
+one fixed port clock for every unit (540 and 720 ps) are not listed. RTL
+figures, slacks in ps, area with the macros. Every listed layout has every
+net routed.
 
-Slacks are in ps, and every listed layout has every net routed. Area
-includes the macros. The sequencer and the transform engine route because
-the layout reads copies of the two register-file macro views with their M4
-blockage over the whole macro (`scripts/macro_lef.py`, written at build time
-outside the repository). The PDK's views leave a 0.1 um gap beside the pins
-without a blockage, where the router put vias and left about 100 violations a
-macro. Both units also keep a 10 um macro halo at 30 % utilization. The hold
-repair after the clock tree is run without the flow's buffer cap
-(`syn/pnr/hold.tcl`), because the 50 ps minimum input delay on unit ports
-that feed a register directly gives thousands of port-path hold repairs.
+| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| ctrl | `make pnr-ctrl` | 8,842 | 1,121 | -301.4 | +26.7 | -225.5 | +21.2 | 0 | proved | 8ee5b23 | misses: setup -301.4 ps at WC, setup -225.5 ps at BC (APB path through the unit) |
+| chan | `make pnr-chan` | | | | | | | | | | not laid out |
+| mf | `make pnr-mf` | | | | | | | | | | not laid out, no time left |
+| seq | `make pnr-seq` | 106,873 | 42,588 | +195.7 | +26.9 | +379.5 | +15.5 | 0 | proved | 8ee5b23 | pass |
+| solver front end | `make pnr-sol_front` | | | | | | | | | | not laid out, no time left |
+| solver column 0 | `make pnr-sol_col` | 170,106 | 21,072 | +112.0 | +32.0 | +374.1 | +8.5 | 0 | proved | 8ee5b23 | pass |
+| solver back end | `make pnr-sol_back` | | | | | | | | | | not laid out, no time left |
+| xform | `make pnr-xform` | | | | | | | | | | not laid out, no time left |
+| demap | `make pnr-demap` | 84,159 | 15,678 | -314.7 | +56.1 | -232.7 | +15.3 | 0 | proved | 8ee5b23 | misses: setup -314.7 ps at WC, setup -232.7 ps at BC (handshake and side-buffer read through the unit) |
+| comb | `make pnr-comb` | 82,077 | 10,431 | -228.9 | +29.6 | -189.1 | +21.3 | 0 | proved | 8ee5b23 | misses: setup -228.9 ps at WC, setup -189.1 ps at BC (handshakes through the unit) |
+| chan normalize path (distributed) | `make pnr-chan_dnorm` | 120,570 | 53,864 | +145.7 | +31.3 | +429.3 | +17.0 | 0 | proved | 8ee5b23 | pass (second attempt, hold buffer cap 40 %) |
 
-`make budget-check` reads the routed units' port reports and, for every
-connection between units in the tops' wiring, adds the driver's clock-to-port
-delay and the receiver's port-to-register delay. It timed 110 connections:
-the worst leaves -305.8 ps for the wire (`sol_front` to `sol_col`, on
-`col_p_in`), and 11 leave less than 150 ps. It fails, also because 84
-connections through the parts of the solver and the transform engine that
-have no layout, and the channel unit's 22, cannot be timed.
+The sequencer and the transform engine route because the layout reads copies
+of the two register-file macro views with their M4 blockage over the whole
+macro (`scripts/macro_lef.py`, written at build time outside the repository).
+The PDK's views leave a 0.1 um gap beside the pins without a blockage, where
+the router put vias and left about 100 violations a macro. Both units also
+keep a 10 um macro halo at 30 % utilization.
+
+`make budget-check` reads the routed units' port reports and times every
+connection between units in `bz_central_top`, `bz_distributed_top` and
+`bz_ce_top`, through the solver's parts to the ports of the instance. Each
+side is a delay measured from its own register's clock in its own layout, so
+the launch and capture latencies of the two layouts drop out, as they do on
+a balanced top-level tree. Every solver column is timed by the layout of
+column 0. On the layouts of the table it timed 73
+connections, and every one leaves at least 150 ps for the wire: the least is
+812.9 ps (`ctrl` `ctrl_in_desc` to `comb`). It still fails. 12 connections
+have a path through a unit from port to port (see the known issues), 45 touch
+the solver's own logic around its parts (its input stage, the three
+`bz_sol_hold` delay lines and its output stage), which has no layout, and
+103 touch a unit without a layout.
 
 `make gl` runs the synthesized central netlist in the simulator with the
 PDK's cell models. Started from X, it leaves reset with every TVALID and
@@ -384,23 +405,30 @@ of +100.9 ps with no failing endpoint. Its units, each on its own:
 
 Layout (RTL, outside CI): `make pnr-ce_UNIT` lays out each estimator unit
 from the detector's config and constraints, and `make equiv-ce_UNIT` proves
-the routed netlist equal to the unit's RTL. Every layout below is of the RTL
-at commit 420e457, at the WC and BC corners at 480 MHz, with every net routed.
+the routed netlist equal to the unit's RTL. The layouts below are of RTL
+commit 8ee5b23 (the estimator's RTL is that of 420e457), at the WC and BC
+corners at 480 MHz, with every net routed, and `make budget-check` times the
+connections between them.
 
-| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| bz_ce_ctrl | `make pnr-ce_ctrl` | 4,188 | 518 | +361.6 | +68.6 | +505.3 | +23.5 | 0 | proved | pass |
-| bz_ce_in | `make pnr-ce_in` | 52,014 | 60,867 | +100.1 | +56.9 | +401.7 | +16.4 | 0 | proved | pass |
-| bz_ce_idft | `make pnr-ce_idft` | 416,582 | 55,940 | +29.7 | +55.8 | +448.7 | +31.5 | 0 | proved | pass (second attempt, hold margin 45 ps) |
-| bz_ce_noise | `make pnr-ce_noise` | 5,725 | 700 | +175.8 | +80.7 | +777.5 | +23.7 | 0 | proved | pass |
-| bz_ce_dft | `make pnr-ce_dft` | 369,957 | 105,786 | +8.5 | +39.8 | +703.1 | +13.4 | 0 | proved | pass |
-| bz_ce_out | `make pnr-ce_out` | 22,088 | 221,638 | +26.7 | +81.1 | +758.7 | +7.7 | 0 | proved | pass |
+| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| bz_ce_ctrl | `make pnr-ce_ctrl` | 3,925 | 492 | -304.7 | +33.1 | -229.7 | +23.9 | 0 | proved | 8ee5b23 | misses: setup -304.7 ps at WC, setup -229.7 ps at BC (APB path through the unit) |
+| bz_ce_in | `make pnr-ce_in` | 42,421 | 60,012 | -222.7 | +35.2 | -185.7 | +16.6 | 0 | proved | 8ee5b23 | misses: setup -222.7 ps at WC, setup -185.7 ps at BC (descriptor handshake through the unit) |
+| bz_ce_idft | `make pnr-ce_idft` | | | | | | | | | | not laid out, no time left |
+| bz_ce_noise | `make pnr-ce_noise` | 5,695 | 699 | +77.8 | +39.6 | +558.4 | +24.2 | 0 | proved | 8ee5b23 | pass |
+| bz_ce_dft | `make pnr-ce_dft` | | | | | | | | | | not laid out, no time left |
+| bz_ce_out | `make pnr-ce_out` | 14,963 | 221,100 | +263.7 | +57.0 | +395.2 | +8.9 | 0 | proved | 8ee5b23 | pass (second attempt, hold margin 45 ps) |
 
 Area includes the macros (16 in bz_ce_in and bz_ce_idft, 32 in bz_ce_dft, 64
-in bz_ce_out). The first layout of bz_ce_idft missed hold at BC by 4.5 ps
-with the common 25 ps repair margin, so that unit is repaired with 45 ps. The units were not laid out together, so the wiring between
-them is not timed, and the estimator's synthesized netlist has not been run
-at gate level.
+in bz_ce_out). The first layout of bz_ce_out missed hold at BC by 4.4 ps on
+the address of its RAM macros, whose hold time is 50 ps, with the common
+25 ps repair margin, so that unit is repaired with 45 ps, as bz_ce_idft is.
+bz_ce_ctrl and bz_ce_in miss setup only on paths through the unit from port
+to port (see the known issues). bz_ce_idft and bz_ce_dft were not laid out
+again with these constraints. The estimator's synthesized netlist has not
+been run at gate level. The sign-off figures of bz_ce_ctrl and bz_ce_noise
+were taken again by `make pnr-signoff-UNIT` once the port clock was aligned
+on the routed tree.
 
 ## Known issues
 
@@ -412,14 +440,12 @@ at gate level.
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-| seq layout misses setup on a port path | `make pnr-seq`: the third attempt routes with 0 violations and every path between registers meets (+205.4 ps), but the input path from `sol_t_sum` misses setup by 59.3 ps at WC. The path is mostly hold buffers, because the shared constraints give unit inputs a 50 ps minimum delay while the clock tree takes about 540 ps. The first two attempts did not finish routing (1,900 and 2,110 violations at the register-file macros). |
-| Solver column layout misses setup on its ports | `make pnr-sol_col`: -49.2 ps at WC on the input path from `col_p_in`, while every path between registers meets. The column now registers its pivot, floor and clamp events at its ports (it missed by 96.2 ps before, and 116.8 ps in the first attempt). The remaining path is 56 hold buffers deep, for the same reason as in the sequencer. |
-| xform laid out by its two pipelines | `make pnr-xf_idft` and `make pnr-xf_dft` pass. The transform engine's input buffer and output registers around the pipelines have no layout of their own, and `make pnr-xform` of the whole unit was not run again. |
-| chan layout | `make pnr-chan`: neither attempt finished. After the clock tree, setup was -3,924.5 ps at WC on the plane select register (fan-out 1,536) into `chan_h_rd_data`, and hold repair stopped at about 45,000 buffers. The H^H read has since been registered at both ports of the unit, with the matched filter waiting two more cycles per beat, but the unit was not laid out again. |
-| chan normalize path misses setup | `make pnr-chan_dnorm` (the distributed build's normalize path, laid out as a part of the channel unit): -98.9 ps at WC between registers, from `norm_half_s4` to `norm_word_s5`, in one attempt. |
-| Unit budgets do not compose | `make budget-check` on the routed units: 11 of 110 timed connections leave less than 150 ps for the wire, the worst -305.8 ps (`sol_front` `fr_p_s8` to `sol_col` `col_p_in`), and demap's `dm_sb_rd_hdl`, `dm_sb_rd_addr`, `dm_sb_wr_en` and `dm_i_ready` carry 600 to 800 ps of logic after their registers. 106 connections cannot be timed, because the solver and the transform engine are laid out by parts and chan has no layout. Only the H^H read was registered. |
-| Unit ports and hold | The shared constraints give unit ports a 50 ps minimum delay, far below the clock tree's delay, so units whose inputs feed a register directly need thousands of hold buffers on port paths (12,213 endpoints in comb). The layout repairs them without the flow's buffer cap, at up to 32 % more area in the solver column. |
+| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-ctrl` and `make pnr-ce_ctrl`: the APB access from `psel`, `penable` and `pwrite` to `prdata` and `pslverr`, -301.4 and -304.7 ps at WC. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.7 ps. `make pnr-demap`: `xf_i_pt`, `xf_i_valid`, `xf_i_first`, `xf_i_c`, `xf_i_n` and `seq_ctx_rdy` to `dm_sb_rd_en`, `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_hdl` and `dm_sb_rd_addr`, -314.7 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, and `ctrl_in_erased`, -228.9 ps. Each needs a register on one side in the RTL (for the APB, a registered response with one wait state). |
+| Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (100 to 400 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
+| Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stopped at the flow's cap of 20 % of the cells in seq, the solver column, demap and the normalize path. The distributed normalize path routed 0.3 ps short of hold at BC in its first layout, so it and the channel unit are repaired with a cap of 40 % (`syn/pnr/config.mk`). |
+| Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 73 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 103 touch units that were not laid out with these constraints. |
+| Units not laid out with these constraints | mf, the solver's front and back end, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made from this branch's constraints before the deadline, so their rows are empty and their connections are not timed. The transform engine is now laid out whole (`make pnr-xform`), and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
+| Estimator laid out by units only | The estimator's units were not laid out together, and its synthesized netlist has not been run at gate level (no smoke case and no reset from X). |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
-| Estimator laid out by units only | Every estimator unit is laid out and proved equal to its RTL, but the units were not laid out together, `make budget-check` does not cover the estimator's connections, and its synthesized netlist has not been run at gate level (no smoke case and no reset from X). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
