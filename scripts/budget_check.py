@@ -251,7 +251,7 @@ def figure(word):
 
 
 def read_ports(path):
-    """Per port (bits merged): slack, and the bit with the longest delay."""
+    """Per port, bits merged: the bit with the longest delay, and a bit that runs through."""
     if not os.path.isfile(path):
         raise CheckError(f"{path}: missing")
     ports = {}
