@@ -9,9 +9,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ideal edge at the clock port. They are timed against a virtual clock of the
 # same period. Before clock tree synthesis both clocks are ideal and aligned.
 # After it, the layout gives the virtual clock a source latency equal to the
-# unit's own tree at WC (syn/pnr/port_clock.tcl), which every later step and
-# the sign-off keep. Synthesis reads a virtual clock without latency as the
-# edge at the registers.
+# unit's own tree at WC (syn/pnr/port_clock.tcl), which every later step
+# keeps, and the sign-off measures the routed tree for it again. Synthesis
+# reads a virtual clock without latency as the edge at the registers.
 create_clock -name clk_port -period $clk_period
 set_clock_uncertainty $clk_uncertainty [get_clocks {clk clk_port}]
 
