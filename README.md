@@ -204,8 +204,8 @@ miss or on a report section it cannot read. The central build is about 1.4
 million cells, so it is laid out unit by unit. The solver (about 720,000
 cells) is laid out by its front end, one LDL column (column 0) and its back
 end, and the distributed build's normalize path as a part of the channel
-unit (`chan_dnorm`). The transform engine is laid out whole, with its input
-buffer and output registers. DRC is the router's own check, and no KLayout
+unit (`chan_dnorm`). The transform engine is to be laid out whole, with its
+input buffer and output registers (`make pnr-xform`). DRC is the router's own check, and no KLayout
 DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
 unit's RTL from reset, with registers matched freely and the RAM macros
 compared at their pins.
@@ -240,12 +240,12 @@ net routed.
 | Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | ctrl | `make pnr-ctrl` | 8,842 | 1,121 | -301.4 | +26.7 | -225.5 | +21.2 | 0 | proved | 8ee5b23 | misses: setup -301.4 ps at WC, setup -225.5 ps at BC (APB path through the unit) |
-| chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | not run | 8ee5b23 | misses: hold -0.8 ps at BC (first complete layout, one attempt, hold at BC into RAM macros) |
+| chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | proved | 8ee5b23 | misses: hold -0.8 ps at BC (first complete layout, one attempt, hold at BC into RAM macros) |
 | mf | `make pnr-mf` | | | | | | | | | | not laid out, no time left |
 | seq | `make pnr-seq` | 106,873 | 42,588 | +195.7 | +26.9 | +379.5 | +15.5 | 0 | proved | 8ee5b23 | pass |
-| solver front end | `make pnr-sol_front` | | | | | | | | | | not laid out, no time left |
+| solver front end | `make pnr-sol_front` | 104,904 | 13,401 | +209.6 | +27.1 | +592.3 | +16.4 | 0 | proved | 8ee5b23 | pass |
 | solver column 0 | `make pnr-sol_col` | 170,106 | 21,072 | +112.0 | +32.0 | +374.1 | +8.5 | 0 | proved | 8ee5b23 | pass |
-| solver back end | `make pnr-sol_back` | 98,855 | 13,183 | +264.9 | +25.8 | +647.2 | +14.5 | 0 | not run | 8ee5b23 | pass |
+| solver back end | `make pnr-sol_back` | 98,855 | 13,183 | +264.9 | +25.8 | +647.2 | +14.5 | 0 | proved | 8ee5b23 | pass |
 | xform | `make pnr-xform` | | | | | | | | | | not laid out, no time left |
 | demap | `make pnr-demap` | 84,159 | 15,678 | -314.7 | +56.1 | -232.7 | +15.3 | 0 | proved | 8ee5b23 | misses: setup -314.7 ps at WC, setup -232.7 ps at BC (handshake and side-buffer read through the unit) |
 | comb | `make pnr-comb` | 82,077 | 10,431 | -228.9 | +29.6 | -189.1 | +21.3 | 0 | proved | 8ee5b23 | misses: setup -228.9 ps at WC, setup -189.1 ps at BC (handshakes through the unit) |
@@ -264,14 +264,15 @@ connection between units in `bz_central_top`, `bz_distributed_top` and
 side is a delay measured from its own register's clock in its own layout, so
 the launch and capture latencies of the two layouts drop out, as they do on
 a balanced top-level tree. Every solver column is timed by the layout of
-column 0. On the layouts of the table it timed 89 connections, and every one
+column 0. The connection that was worst with the old constraints, `fr_p_s8` of
+the solver's front end to the column's `col_p_in` (-305.8 ps), now leaves
+985.8 ps. On the layouts of the table it timed 94 connections, and every one
 leaves at least 150 ps for the wire: the least is 812.9 ps
 (`ctrl.ctrl_in_desc` to `comb.ctrl_in_desc`). It still fails. 12 connections
 have a path through a unit from port to port (see the known issues), 45 touch
 the solver's own logic around its parts (its input stage, the three
-`bz_sol_hold` delay lines and its output stage), which has no layout, and 87
-touch a unit without a layout (ce_dft 12, ce_idft 21, mf 28, sol_front 5,
-xform 21).
+`bz_sol_hold` delay lines and its output stage), which has no layout, and 82
+touch a unit without a layout (ce_dft 12, ce_idft 21, mf 28, xform 21).
 
 `make gl` runs the synthesized central netlist in the simulator with the
 PDK's cell models. Started from X, it leaves reset with every TVALID and
@@ -442,11 +443,11 @@ on the routed tree.
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
 | Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-ctrl` and `make pnr-ce_ctrl`: the APB access from `psel`, `penable` and `pwrite` to `prdata` and `pslverr`, -301.4 and -304.7 ps at WC. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.7 ps. `make pnr-demap`: `xf_i_pt`, `xf_i_valid`, `xf_i_first`, `xf_i_c`, `xf_i_n` and `seq_ctx_rdy` to `dm_sb_rd_en`, `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_hdl` and `dm_sb_rd_addr`, -314.7 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, and `ctrl_in_erased`, -228.9 ps. Each needs a register on one side in the RTL (for the APB, a registered response with one wait state). |
-| Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (100 to 400 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
+| Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (40 to 380 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
 | Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stopped at the flow's cap of 20 % of the cells in seq, the solver column, demap and the normalize path. The distributed normalize path routed 0.3 ps short of hold at BC in its first layout, so it and the channel unit are repaired with a cap of 40 % (`syn/pnr/config.mk`). |
-| Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 89 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 87 touch units that were not laid out with these constraints. |
+| Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 94 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 82 touch units that were not laid out with these constraints. |
 | chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The 45 ps hold margin that the estimator's RAM units take would likely close it, but a second layout did not fit in the time. |
-| Units not laid out with these constraints | mf, the solver's front end, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. The transform engine is now laid out whole (`make pnr-xform`), and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
+| Units not laid out with these constraints | mf, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. `make pnr-xform` lays out the transform engine whole, with its input buffer and output registers, and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
 | Estimator laid out by units only | The estimator's units were not laid out together, and its synthesized netlist has not been run at gate level (no smoke case and no reset from X). |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
