@@ -63,6 +63,11 @@ endif
 ifeq ($(BZ_UNIT),bz_chan)
 export HOLD_SLACK_MARGIN ?= 45
 endif
+# The precoder's loader routed 8.0 ps short of hold at BC on the data pins of
+# its H plane macros (the same 50 ps hold time) with the common margin
+ifeq ($(BZ_UNIT),bz_pc_load)
+export HOLD_SLACK_MARGIN ?= 45
+endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
