@@ -200,6 +200,11 @@ registered at the channel unit's ports. `make synth-unit` gave every unit a
 positive data-pin setup slack on the release RTL (ctrl +185.7 ps, chan +82.3,
 mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
 
+`make synth` was run again at commit 3df9d55, with the H^H read registered
+and the normalize path's rounding add split over two stages. It gave
+1,407,719 cells, 266,261 registers and 556,224 um2, and a worst data-pin setup
+slack of +110.9 ps with no failing endpoint of 287,733.
+
 ### Layout, equivalence and gate level (RTL, outside CI)
 
 `make pnr-UNIT` synthesizes one unit and lays it out under the OpenROAD flow
@@ -260,7 +265,9 @@ have no layout, and the channel unit's 22, cannot be timed.
 PDK's cell models. Started from X, it leaves reset with every TVALID and
 TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
 the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
-of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
+of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins),
+and both pass again on the netlist of commit 3df9d55 (1,407,719 cells), where
+the smoke case took about three minutes of CPU time and 2.6 GB.
 
 `make gl` runs the estimator's netlist in the same way. `make synth-estimator`
 builds it as `make synth` builds the central one, and on commit f364c16 it
