@@ -175,7 +175,7 @@ the scalars of the next pass, against a budget of 10.
 
 | Target | Result |
 |---|---|
-| `make coverage` | Verilator line points 656 of 657 (99.8 %) and branch points 1,050 of 1,054 (99.6 %) over both builds' 54 runs, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
+| `make coverage` | Verilator line points 661 of 662 (99.8 %) and branch points 1,054 of 1,058 (99.6 %) over both builds' 54 runs at commit 6663dd7, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
 | `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
 | `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
@@ -199,6 +199,11 @@ These figures are of the RTL at commit e3edafb, before the H^H read was
 registered at the channel unit's ports. `make synth-unit` gave every unit a
 positive data-pin setup slack on the release RTL (ctrl +185.7 ps, chan +82.3,
 mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
+
+`make synth` was run again at commit 3df9d55, with the H^H read registered
+and the normalize path's rounding add split over two stages. It gave
+1,407,719 cells, 266,261 registers and 556,224 um2, and a worst data-pin setup
+slack of +110.9 ps with no failing endpoint of 287,733.
 
 ### Layout, equivalence and gate level (RTL, outside CI)
 
@@ -283,7 +288,9 @@ touch a unit without a layout (ce_dft 12, ce_idft 21, mf 28, xform 21).
 PDK's cell models. Started from X, it leaves reset with every TVALID and
 TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
 the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
-of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
+of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins),
+and both pass again on the netlist of commit 3df9d55 (1,407,719 cells), where
+the smoke case took about three minutes of CPU time and 2.6 GB.
 
 `make gl` runs the estimator's netlist in the same way. `make synth-estimator`
 builds it as `make synth` builds the central one, and on commit f364c16 it
