@@ -20,15 +20,17 @@ $(PC_COV_BUILD)/tb/Vbz_pc_tb: $(PC_COV_SOURCES)
 	$(VERILATOR) $(PC_COV_VERILATOR_FLAGS) -f $(PC_TB_FILELIST) --top-module $(PC_TB_TOP) \
 	  -Mdir $(@D) -o Vbz_pc_tb > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; false)
 
-# Runs, named and set up as in test-pc-top. A failed run keeps its coverage
-# data, and its result file records the failure.
+# Runs, named and set up as in test-pc-top, with the same reruns that place
+# a case's limit commits at the beta steps it aims at. A failed run keeps its
+# coverage data, and its result file records the failure.
 $(PC_COV_BUILD)/runs/%.dat: $(PC_COV_BUILD)/tb/Vbz_pc_tb cov-force | $(PC_TB_STAMPS)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@if [ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
+	@$(call pc_plan_loop,[ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
 	  $< +verilator+seed+$(pc_seed) $(COV_RUN_FLAGS) $(filter-out +define+%,$(pc_run_args)) \
-	  +verilator+coverage+file+$@ > $(@:.dat=.log) 2>&1 && $(call COV_RUN_OK,$(@:.dat=.log),$(pc_case)); \
-	then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \
+	  $(call pc_plan_args,$(@:.dat=)) +verilator+coverage+file+$@ > $(@:.dat=.log) 2>&1 && \
+	  $(call COV_RUN_OK,$(@:.dat=.log),$(pc_case)),$(@:.dat=.plan),$(@:.dat=.record)); \
+	if [ $$ok -eq 1 ]; then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \
 	touch $@; echo "$$(cat $(@:.dat=.result)) $* (coverage)"
 
 # Merge and report. The report fails on a failed run, a total under COV_MIN,
