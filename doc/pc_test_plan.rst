@@ -62,8 +62,12 @@ be loaded to 98 % of its limit or more. Every run starts the block from a
 random initial state with every checker bound, and has a cycle watchdog.
 
 A commit at the start of a beta step needs the step's first cycle, which is
-not seen at the ports. The testbench takes it from the top's
-``pow_beta_busy`` wire (``PC_TB_BETA_BUSY`` in ``dv/pc_tb/tb.mk``).
+not seen at the ports, and whose distance from the slot's last channel beat
+varies by about 60 cycles with the loader's traffic. The testbench watches
+the top's ``pow_beta_busy`` wire (``PC_TB_BETA_BUSY`` in ``dv/pc_tb/tb.mk``),
+records the starts it sees, and the make rule runs the case again with those
+starts until every commit lands where the case aims it (up to four runs,
+three for ``limits_commit``). Only the last run is judged.
 
 A run passes when the simulator exits 0 and the testbench prints
 ``case NAME: PASSED``. ``make test-pc-top`` runs every case once with the
@@ -115,6 +119,14 @@ regs                 the register map, reset values, unlisted addresses,
 reset_mid            reset in mid-slot, then an APB access and a beat on each
                      stream in the first cycle after reset ends
 mixed                random slots drawn on the seed
+mixed_long           sixteen random slots at every N with up to six blocks,
+                     limits spread over 10 dB, three descriptors ahead
+mixed_damage         random slots with an erase packet, a channel packet and
+                     a symbol packet with a tag behind between them
+damage_201, _205,    random slots, each with one kind of stream damage drawn
+_210                 on the seed (written by ``dv/pc_tb/damage_cases.py``)
+cnt_sat              OUT_SAT stopping at 0xFFFF, CNT_SAT set, a write clearing
+                     the counter
 ==================== =========================================================
 
 The line-rate cases ``perf/rate_n64``, ``perf/rate_n128`` and
