@@ -8,6 +8,9 @@ SIM_SEED_OPT = --seed
 SIM_TOP_OPT = --top
 SIM_RANDOM_INIT_OPT = --two-state=random:
 SIM_LINT = $(SIM) sim --lint-only
+# Ends a run at the Nth error, so that a broken run does not write a log of
+# millions of lines
+SIM_STOP_AFTER_OPT = --stop-after-errors
 
 # Start of every error line in the simulator's log: $error, $fatal and failed
 # assertions
