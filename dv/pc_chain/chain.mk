@@ -48,7 +48,7 @@ pc_chain_run_args = +case_dir=$(PC_CHAIN_CASES_DIR)/$(pc_chain_case) +case=$(pc_
 $(PC_CHAIN_BUILD)/runs/%.result: pc-chain-force | $(PC_CHAIN_STAMPS)
 	@mkdir -p $(@D)
 	@if [ -f $(PC_CHAIN_BUILD)/gen/$(pc_chain_case).stamp ] && \
-	  $(call sim_cmd,$(PC_CHAIN_FILELIST),$(PC_CHAIN_TOP),$(pc_chain_seed),$(SIM_RANDOM_INIT_OPT)$(pc_chain_seed) $(pc_chain_run_args)) \
+	  $(call sim_cmd,$(PC_CHAIN_FILELIST),$(PC_CHAIN_TOP),$(pc_chain_seed),$(SIM_RANDOM_INIT_OPT)$(pc_chain_seed) $(SIM_STOP_AFTER_OPT) $(PC_TB_ERROR_LIMIT) $(pc_chain_run_args)) \
 	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_chain_case): PASSED" $(@:.result=.log) && \
 	  ! grep -Eq "$(SIM_ERROR_RE)" $(@:.result=.log); \
 	then echo PASS > $@; else echo FAIL > $@; fi; \

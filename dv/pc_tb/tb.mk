@@ -11,6 +11,9 @@ PC_TB_MODEL_SRC := $(wildcard dv/pc_model/*.py dv/pc_model/*/*.py)
 # With PC_FAIL_FAST set, the first failed run stops make.
 PC_FAIL_FAST ?=
 
+# A run ends at this many errors, failed
+PC_TB_ERROR_LIMIT ?= 50
+
 # The DUT's beta-step busy flag, a hierarchical name under the testbench,
 # lets a limit commit land in the exact cycle a step starts. Without it the
 # commit is placed inside the step from port timing alone.
@@ -86,7 +89,7 @@ pc_plan_args = +beta_plan=$(1).plan +beta_record=$(1).record
 $(PC_TB_BUILD)/runs/%.result: pc-tb-force | $(PC_TB_STAMPS)
 	@mkdir -p $(@D)
 	@$(call pc_plan_loop,[ -f $(PC_TB_BUILD)/gen/$(pc_case).stamp ] && \
-	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(pc_run_args) \
+	  $(call sim_cmd,$(PC_TB_FILELIST),$(PC_TB_TOP),$(pc_seed),$(SIM_RANDOM_INIT_OPT)$(pc_seed) $(SIM_STOP_AFTER_OPT) $(PC_TB_ERROR_LIMIT) $(pc_run_args) \
 	    $(call pc_plan_args,$(@:.result=))) \
 	  > $(@:.result=.log) 2>&1 && grep -q "case $(pc_case): PASSED" $(@:.result=.log),$(@:.result=.plan),$(@:.result=.record)); \
 	if [ $$ok -eq 1 ]; then echo PASS > $@; else echo FAIL > $@; fi; \
