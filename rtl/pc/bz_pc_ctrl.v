@@ -1,8 +1,10 @@
 // Control unit of the precoder: APB registers, the descriptor queue that
 // hands slots to the loader, the pending and committed limit tables, the
 // status FIFO, the event counters and irq. Every access completes in its
-// first access cycle once the internal reset has released, and read data and
-// the address check are taken during the setup phase, as in the estimator.
+// first access cycle once the internal reset has released. The read data,
+// the address check and every refusal are decided in the setup phase and
+// leave from flops, so no APB input reaches prdata or pslverr in the access
+// cycle.
 module bz_pc_ctrl (
     clk,
     rst_n,
@@ -43,6 +45,7 @@ module bz_pc_ctrl (
   localparam integer CTRL_SKIP_W = 4;
   localparam integer CTRL_CLAMP_W = 4;
   localparam [PC_F_LEVEL_W-1:0] CTRL_STAT_FULL = PC_STAT_DEPTH[PC_F_LEVEL_W-1:0];
+  localparam [PC_F_LEVEL_W-1:0] CTRL_QUEUE_FULL = PC_QDEPTH[PC_F_LEVEL_W-1:0];
   localparam [PC_BLK_W-1:0] CTRL_BLOCKS_MAX = PC_BLOCKS_MAX[PC_BLK_W-1:0];
   localparam [PC_LIMIT_W-1:0] CTRL_LIMIT_RESET = {PC_LIMIT_W{1'b1}};
 
@@ -91,7 +94,6 @@ module bz_pc_ctrl (
   reg [PC_BLK_W-1:0] ctrl_blocks_q;
   reg [PC_MASK_W-1:0] ctrl_mask_q;
   reg [PC_ALPHA_W-1:0] ctrl_alpha_q;
-  reg ctrl_desc_bad_q;
   reg [PC_TAG_W-1:0] ctrl_tag_q;
 
   // Limit tables
@@ -113,7 +115,6 @@ module bz_pc_ctrl (
   // Decode
   wire ctrl_access;
   wire ctrl_wr;
-  wire ctrl_rd;
   wire ctrl_sel_id;
   wire ctrl_sel_size;
   wire ctrl_sel_alpha;
@@ -141,6 +142,7 @@ module bz_pc_ctrl (
   wire ctrl_push_reject;
   wire ctrl_queue_room;
   wire ctrl_queue_full;
+  wire ctrl_queue_full_next;
   wire ctrl_limit_req;
   wire ctrl_limit_zero;
   wire ctrl_limit_reject;
@@ -167,8 +169,10 @@ module bz_pc_ctrl (
   // Setup-phase captures
   reg [PC_APB_DATA_W-1:0] ctrl_rd_data;
   reg [PC_APB_DATA_W-1:0] ctrl_rd_data_q;
-  reg ctrl_unmapped_q;
+  reg ctrl_err_q;
   reg ctrl_push_sel_q;
+  reg ctrl_push_refused_q;
+  reg ctrl_limit_zero_q;
   reg ctrl_pop_sel_q;
   reg ctrl_irq_status_sel_q;
   reg ctrl_commit_sel_q;
@@ -185,7 +189,6 @@ module bz_pc_ctrl (
   assign pready = rst_n;
   assign ctrl_access = psel && penable && rst_n;
   assign ctrl_wr = ctrl_access && pwrite;
-  assign ctrl_rd = ctrl_access && !pwrite;
 
   // Address decode
   assign ctrl_sel_id = (paddr == PC_R_ID);
@@ -242,24 +245,18 @@ module bz_pc_ctrl (
     end
   end
 
-  // The check is registered: a push has its setup phase after the last
-  // staging write, so the flop has settled when the push is decided.
   assign ctrl_desc_bad = (ctrl_ncode_q > PC_N256) ||
                          (ctrl_blocks_q == {PC_BLK_W{1'b0}}) ||
                          (ctrl_blocks_q > CTRL_BLOCKS_MAX);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_desc_bad_q <= 1'b1;
-    end else begin
-      ctrl_desc_bad_q <= ctrl_desc_bad;
-    end
-  end
-
-  // Descriptor queue
+  // Descriptor queue. A push is decided in its setup phase. Only the push
+  // adds to the queue, so the level in the access cycle is the setup level
+  // less the loader's take in the setup cycle, and a take in the access cycle
+  // itself never saves a push on a full queue.
   assign ctrl_push_req = ctrl_wr && ctrl_push_sel_q;
   assign ctrl_queue_full = !ctrl_queue_room;
-  assign ctrl_push_reject = ctrl_push_req && (ctrl_queue_full || ctrl_desc_bad_q);
+  assign ctrl_queue_full_next = (ctl_desc_level == CTRL_QUEUE_FULL) && !ld_desc_take;
+  assign ctrl_push_reject = ctrl_push_req && ctrl_push_refused_q;
   assign ctrl_push_ok = ctrl_push_req && !ctrl_push_reject;
 
   assign ctrl_push_desc[PC_DESC_TAG_LSB+:PC_TAG_W] = ctrl_tag_q;
@@ -295,8 +292,8 @@ module bz_pc_ctrl (
   // Limit writes and the commit
   assign ctrl_limit_req = ctrl_wr && ctrl_limit_sel_q;
   assign ctrl_limit_zero = (pwdata[PC_LIMIT_W-1:0] == {PC_LIMIT_W{1'b0}});
-  assign ctrl_limit_reject = ctrl_limit_req && ctrl_limit_zero;
-  assign ctrl_limit_write = ctrl_limit_req && !ctrl_limit_zero;
+  assign ctrl_limit_reject = ctrl_limit_req && ctrl_limit_zero_q;
+  assign ctrl_limit_write = ctrl_limit_req && !ctrl_limit_zero_q;
   assign ctrl_reject = ctrl_push_reject || ctrl_limit_reject;
 
   // A commit that meets a running beta step, or the cycle one starts, waits
@@ -505,15 +502,15 @@ module bz_pc_ctrl (
     end
   end
 
-  // Take the read data, the address check and the selects of the writes with
-  // side effects at the end of the setup phase, and of any access cycle that
-  // waits for the reset release. These flops have no reset because they must
-  // also capture in the cycle that ends at the release.
+  // Take the read data, the error and the selects of the writes with side
+  // effects at the end of the setup phase, and of any access cycle that waits
+  // for the reset release. These flops have no reset because they must also
+  // capture in the cycle that ends at the release.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
-      ctrl_rd_data_q <= ctrl_rd_data;
-      ctrl_unmapped_q <= !ctrl_mapped;
       ctrl_push_sel_q <= ctrl_sel_push;
+      ctrl_push_refused_q <= ctrl_queue_full_next || ctrl_desc_bad;
+      ctrl_limit_zero_q <= ctrl_limit_zero;
       ctrl_pop_sel_q <= ctrl_sel_pop;
       ctrl_irq_status_sel_q <= ctrl_sel_irq_status;
       ctrl_commit_sel_q <= ctrl_sel_commit;
@@ -523,7 +520,22 @@ module bz_pc_ctrl (
     end
   end
 
-  assign prdata  = ctrl_rd ? ctrl_rd_data_q : {PC_APB_DATA_W{1'b0}};
-  assign pslverr = ctrl_access && (ctrl_unmapped_q || ctrl_reject);
+  // The response flops are loaded in every cycle and hold zero outside the
+  // access that follows their setup phase, so pslverr stays low between
+  // accesses without a reset.
+  always @(posedge clk) begin
+    if (psel && !ctrl_access) begin
+      ctrl_rd_data_q <= pwrite ? {PC_APB_DATA_W{1'b0}} : ctrl_rd_data;
+      ctrl_err_q <= !ctrl_mapped ||
+                    pwrite && ctrl_sel_push && (ctrl_queue_full_next || ctrl_desc_bad) ||
+                    pwrite && ctrl_sel_limit && ctrl_limit_zero;
+    end else begin
+      ctrl_rd_data_q <= {PC_APB_DATA_W{1'b0}};
+      ctrl_err_q <= 1'b0;
+    end
+  end
+
+  assign prdata  = ctrl_rd_data_q;
+  assign pslverr = ctrl_err_q;
 
 endmodule
