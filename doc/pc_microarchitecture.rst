@@ -156,7 +156,8 @@ Power unit to symbols unit and loader: ``pow_beta_ready[1:0]``, ``pow_bm0``,
 unit: ``ld_alloc[1:0]`` (one-cycle pulses).
 
 Loader to symbols unit: ``ld_slot_valid``, ``sym_slot_ready``, ``ld_slot``
-(20). Symbols unit to antennas unit (valid/ready), one subcarrier a
+(20). The symbols unit takes a record into a one-record register, and
+``sym_slot_ready`` is high while that register is empty. Symbols unit to antennas unit (valid/ready), one subcarrier a
 transfer at most every eight cycles:
 
 ===================== ==== ================================================

@@ -26,6 +26,9 @@ module bz_pc_sym_chk (
     issue_rel,
     slot_end,
     act,
+    take,
+    rec_valid,
+    rec_tag,
     rel_sent,
     slot_pair,
     slot_erased,
@@ -66,6 +69,9 @@ module bz_pc_sym_chk (
   input logic issue_rel;
   input logic slot_end;
   input logic act;
+  input logic take;
+  input logic rec_valid;
+  input logic [PC_TAG_W-1:0] rec_tag;
   input logic rel_sent;
   input logic slot_pair;
   input logic slot_erased;
@@ -77,17 +83,22 @@ module bz_pc_sym_chk (
   input logic in_valid;
 
   logic [PC_TAG_W-1:0] take_tag_q;
+  logic [PC_TAG_W-1:0] framer_tag_q;
   int unsigned takes_q;
   int unsigned releases_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_tag_q <= '0;
+      framer_tag_q <= '0;
       takes_q    <= 0;
       releases_q <= 0;
     end else begin
       if (ld_slot_valid && sym_slot_ready) begin
         take_tag_q <= take_tag_q + 1'b1;
+      end
+      if (take) begin
+        framer_tag_q <= framer_tag_q + 1'b1;
         takes_q <= takes_q + 1;
       end
       if (issue && issue_rel) begin
@@ -120,12 +131,19 @@ module bz_pc_sym_chk (
       ld_slot
   ));
 
+  a_record_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_slot_ready == !rec_valid);
+
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) sym_slot_ready |-> ld_slot_valid && !act);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> rec_valid && !act);
 
   a_take_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sym_slot_ready |-> ld_slot[PC_SLOT_TAG_LSB+:PC_TAG_W] == take_tag_q);
+      ld_slot_valid && sym_slot_ready |-> ld_slot[PC_SLOT_TAG_LSB+:PC_TAG_W] == take_tag_q);
+
+  a_framer_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> rec_tag == framer_tag_q);
 
   // One release per slot: at most one marker, and none missing at its end
   a_one_marker :
@@ -225,6 +243,9 @@ bind bz_pc_sym bz_pc_sym_chk u_bz_pc_sym_chk (
     .issue_rel(sym_issue_rel),
     .slot_end(sym_slot_end),
     .act(sym_act_q),
+    .take(sym_take),
+    .rec_valid(sym_rec_valid_q),
+    .rec_tag(sym_rec_q[PC_SLOT_TAG_LSB+:PC_TAG_W]),
     .rel_sent(sym_rel_q),
     .slot_pair(sym_slot_pair),
     .slot_erased(sym_slot_erased),

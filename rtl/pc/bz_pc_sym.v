@@ -1,6 +1,7 @@
 // Symbols unit of the precoder. The framer takes the slot records from the
-// loader in tag order and checks each block's tag and index at its first
-// beat. It issues one item at most every eight cycles: a subcarrier to
+// loader in tag order, through a one-record register so that the record
+// handshake has no path through the unit, and checks each block's tag and
+// index at its first beat. It issues one item at most every eight cycles: a subcarrier to
 // precode, a zero subcarrier of an erased slot, or the release marker that
 // ends a slot. Items carry a credit on the control FIFO from the issue until
 // the antennas unit takes them, so the data path never has to stall.
@@ -140,6 +141,10 @@ module bz_pc_sym (
   reg [SYM_K_W-1:0] sym_k_q;
   reg [SYM_GAP_W-1:0] sym_gap_q;
 
+  // Slot record register
+  reg sym_rec_valid_q;
+  reg [PC_SLOT_W-1:0] sym_rec_q;
+
   // Decisions of the cycle
   reg sym_take;
   reg sym_accept;
@@ -254,9 +259,9 @@ module bz_pc_sym (
         end else if (!sym_act_q) begin
           // A slot is taken as soon as its record arrives, so an erased
           // slot releases its pair without waiting for a block
-          if (ld_slot_valid) begin
+          if (sym_rec_valid_q) begin
             sym_take = 1'b1;
-            if (ld_slot[PC_SLOT_ERASED_BIT]) begin
+            if (sym_rec_q[PC_SLOT_ERASED_BIT]) begin
               sym_state_d = SYM_REL;
             end
           end
@@ -294,7 +299,7 @@ module bz_pc_sym (
         if (sym_tag_q == sym_skip_tag_q) begin
           sym_state_d = SYM_HEAD;
         end else if (!sym_act_q) begin
-          sym_take = ld_slot_valid;
+          sym_take = sym_rec_valid_q;
         end else if (sym_rel_q || sym_slot_ok) begin
           sym_issue = !sym_rel_q;
           sym_issue_rel = !sym_rel_q;
@@ -361,7 +366,24 @@ module bz_pc_sym (
     endcase
   end
 
-  assign sym_slot_ready = sym_take;
+  // Slot record register, filled when empty and emptied by the framer's take
+  assign sym_slot_ready = !sym_rec_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_rec_valid_q <= 1'b0;
+    end else if (sym_rec_valid_q) begin
+      sym_rec_valid_q <= !sym_take;
+    end else begin
+      sym_rec_valid_q <= ld_slot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!sym_rec_valid_q && ld_slot_valid) begin
+      sym_rec_q <= ld_slot;
+    end
+  end
 
   // Framer state
   always @(posedge clk or negedge rst_n) begin
@@ -391,7 +413,7 @@ module bz_pc_sym (
 
       if (sym_take) begin
         sym_act_q  <= 1'b1;
-        sym_slot_q <= ld_slot;
+        sym_slot_q <= sym_rec_q;
         sym_rel_q  <= 1'b0;
         sym_blk_q  <= {PC_BLK_W{1'b0}};
       end else if (sym_slot_end) begin
