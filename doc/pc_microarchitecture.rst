@@ -112,7 +112,13 @@ ant_h_addr            11
 ld_h_ant_rdata        1536
 ===================== ==== ================================================
 
-A buffer ports, owned by the inverse, with the same latency:
+A buffer ports, owned by the inverse. The symbols unit's read has the same
+fixed latency. The power unit holds its request until it is granted. The
+inverse registers the request, reads the buffer in the first cycle in which
+neither its own write nor a symbols unit read meets that pair, and raises
+``inv_a_gnt`` from a register in the cycle after the read. The word is valid
+from the cycle after the grant and holds until the power unit's next grant,
+so the power unit takes it ``PC_RD_LAT`` after the grant as before.
 
 ===================== ==== ================================================
 Signal                Bits Meaning
@@ -120,8 +126,8 @@ Signal                Bits Meaning
 pow_a_req             1    power unit read of the preparing pair
 pow_a_pair            1
 pow_a_addr            8    subcarrier k
-inv_a_gnt             1    granted this cycle (the inverse's write has
-                           priority)
+inv_a_gnt             1    the held request has been read (the inverse's
+                           write and the symbols unit go first)
 inv_a_pow_rdata       1159 A word
 sym_a_req             1    symbols unit read of the pair in use, always
                            granted

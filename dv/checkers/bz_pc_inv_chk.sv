@@ -18,6 +18,8 @@ module bz_pc_inv_chk (
     sym_a_req,
     sym_a_pair,
     inv_clamp_count,
+    pow_rd,
+    pow_rd_pair,
     wr_valid,
     wr_pair,
     wr_addr,
@@ -49,6 +51,8 @@ module bz_pc_inv_chk (
   input logic sym_a_req;
   input logic sym_a_pair;
   input logic [3:0] inv_clamp_count;
+  input logic pow_rd;
+  input logic pow_rd_pair;
   input logic wr_valid;
   input logic wr_pair;
   input logic [PC_AADDR_W-1:0] wr_addr;
@@ -154,12 +158,18 @@ module bz_pc_inv_chk (
   a_gnt_req :
   assert property (@(posedge clk) disable iff (!rst_n) inv_a_gnt |-> pow_a_req);
 
+  a_gnt_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pow_rd |=> inv_a_gnt);
+
+  a_gnt_read :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_a_gnt |-> $past(pow_rd));
+
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((wr_valid && wr_pair == 1'b0) + (sym_a_req && sym_a_pair == 1'b0) +
-       (pow_a_req && inv_a_gnt && pow_a_pair == 1'b0)) <= 1 &&
+       (pow_rd && pow_rd_pair == 1'b0)) <= 1 &&
       ((wr_valid && wr_pair == 1'b1) + (sym_a_req && sym_a_pair == 1'b1) +
-       (pow_a_req && inv_a_gnt && pow_a_pair == 1'b1)) <= 1);
+       (pow_rd && pow_rd_pair == 1'b1)) <= 1);
 
   a_write_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> inflight_q[wr_pair] > 0);
@@ -186,6 +196,8 @@ bind bz_pc_inv bz_pc_inv_chk u_bz_pc_inv_chk (
     .sym_a_req(sym_a_req),
     .sym_a_pair(sym_a_pair),
     .inv_clamp_count(inv_clamp_count),
+    .pow_rd(pow_rd),
+    .pow_rd_pair(pow_pend_pair_q),
     .wr_valid(wr_valid_q),
     .wr_pair(wr_pair_q),
     .wr_addr(wr_addr_q),

@@ -134,7 +134,12 @@ module bz_pc_inv (
   wire [PC_NPAIR-1:0] ram_we;
   wire [PC_NPAIR*PC_AADDR_W-1:0] ram_addr;
   wire [PC_NPAIR*PC_AWORD_W-1:0] ram_rdata;
-  wire pow_rd = pow_a_req && inv_a_gnt;
+  reg pow_pend_q;
+  reg pow_pend_pair_q;
+  reg [PC_AADDR_W-1:0] pow_pend_addr_q;
+  reg pow_gnt_q;
+  wire pow_take;
+  wire pow_rd;
   reg pow_rd_q;
   reg pow_pair_q;
   reg sym_rd_q;
@@ -346,20 +351,48 @@ module bz_pc_inv (
   assign inv_clamp_count = clamp_out_q;
 
   // A buffer ports. The write wins, the symbols unit reads the other pair
-  // and is always granted, and the power unit takes what is left.
-  assign inv_a_gnt = pow_a_req && !(wr_valid_q && (wr_pair_q == pow_a_pair)) &&
-      !(sym_a_req && (sym_a_pair == pow_a_pair));
+  // and is always granted, and the power unit takes what is left. The power
+  // request is registered here and its grant comes from a flop in the cycle
+  // after the read, so no request reaches the grant within a cycle. The read
+  // data are then valid from the cycle after the grant and hold until the
+  // next power read, which cannot come before the unit's next request.
+  assign pow_take = pow_a_req && !pow_pend_q && !pow_gnt_q;
+  assign pow_rd = pow_pend_q && !(wr_valid_q && (wr_pair_q == pow_pend_pair_q)) &&
+      !(sym_a_req && (sym_a_pair == pow_pend_pair_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_pend_q <= 1'b0;
+      pow_gnt_q  <= 1'b0;
+    end else begin
+      pow_gnt_q <= pow_rd;
+      if (pow_rd) begin
+        pow_pend_q <= 1'b0;
+      end else if (pow_take) begin
+        pow_pend_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pow_take) begin
+      pow_pend_pair_q <= pow_a_pair;
+      pow_pend_addr_q <= pow_a_addr;
+    end
+  end
+
+  assign inv_a_gnt = pow_gnt_q;
 
   genvar p;
   generate
     for (p = 0; p < PC_NPAIR; p = p + 1) begin : g_abuf
       wire wr_here = wr_valid_q && (wr_pair_q == p);
       wire sym_here = sym_a_req && (sym_a_pair == p);
-      wire pow_here = pow_rd && (pow_a_pair == p);
+      wire pow_here = pow_rd && (pow_pend_pair_q == p);
 
       assign ram_en[p] = wr_here || sym_here || pow_here;
       assign ram_we[p] = wr_here;
-      assign ram_addr[PC_AADDR_W*p+:PC_AADDR_W] = wr_here ? wr_addr_q : (sym_here ? sym_a_addr : pow_a_addr);
+      assign ram_addr[PC_AADDR_W*p+:PC_AADDR_W] = wr_here ? wr_addr_q : (sym_here ? sym_a_addr : pow_pend_addr_q);
 
       bz_ram_sp #(
           .WIDTH (PC_AWORD_W),
@@ -388,7 +421,7 @@ module bz_pc_inv (
   end
 
   always @(posedge clk) begin
-    pow_pair_q <= pow_a_pair;
+    pow_pair_q <= pow_pend_pair_q;
     sym_pair_q <= sym_a_pair;
     if (pow_rd_q) begin
       pow_rdata_q <= ram_rdata[PC_AWORD_W*pow_pair_q+:PC_AWORD_W];
