@@ -77,12 +77,24 @@ Signal                Bits Meaning
 ctl_desc_valid        1    queue not empty
 ctl_desc              42   head descriptor record
 ctl_desc_level        3    descriptors queued (0 to 4)
-ld_desc_take          1    pop the head (one per cycle at most)
+ld_desc_take          1    pop the head (one per cycle at most), from a
+                           register
 ===================== ==== ================================================
+
+The loader pops the head in the cycle after it has taken the descriptor, and
+makes no decision on the queue head or level in the cycle of a pop, when they
+are one entry stale. Control decides a push in the APB setup phase from the
+level and the pop of that cycle, so a take in the access cycle never changes
+it.
 
 The loader checks that an ahead tag ``T'`` has its descriptor queued
 (``ctl_desc_level`` at least ``(T' - T) mod 16 + 1``) before it erases the
-skipped slots one pop a cycle.
+skipped slots one pop every other cycle.
+
+The loader looks at the first beat of a channel packet for one cycle before
+it takes or discards it, so ``s_chn_tready`` comes from a register and a
+packet costs one cycle more than its beats. Inside a packet the stream runs
+at one beat a cycle.
 
 Loader to inverse (valid/ready): ``ld_c_valid``, ``inv_c_ready``,
 ``ld_c_word`` (1,148 bits), ``ld_c_mask`` (8), ``ld_c_tok`` (18). An abort
@@ -93,7 +105,12 @@ Inverse to power (valid/ready): ``inv_tok_valid``, ``pow_tok_ready``,
 when the token is offered.
 
 H plane ports, owned by the loader, fixed latency ``PC_RD_LAT`` (2) from the
-cycle a request is granted to the cycle the data is valid:
+cycle a request is granted to the cycle the data is valid. ``ld_h_gnt`` comes
+from the loader's row reservation alone and holds back the power unit's read
+of either plane in a reserved cycle. The power unit reads when ``pow_h_req``
+and ``ld_h_gnt`` are both high. The antennas unit and the power unit never
+read the same pair, because a pair is in use only after its preparation has
+ended, and the checker asserts it.
 
 ===================== ==== ================================================
 Signal                Bits Meaning
@@ -101,9 +118,9 @@ Signal                Bits Meaning
 pow_h_req             1    power unit read of the preparing pair
 pow_h_pair            1    its pair
 pow_h_addr            11   row ``(k, g)``, address ``8k + g``
-ld_h_gnt              1    granted this cycle (the loader's own write has
-                           priority, and it writes at most one row in eight
-                           cycles)
+ld_h_gnt              1    a request is granted this cycle (low in a cycle
+                           reserved for the loader's write, which comes at
+                           most once in eight cycles)
 ld_h_pow_rdata        1536 row: bank j (antenna 8g + j) at [192j+191:192j]
 ant_h_req             1    antennas unit read of the pair in use, always
                            granted

@@ -282,8 +282,7 @@ module bz_pc_load_chk (
       row_wr && ant_h_req |-> row_pair != ant_h_pair);
 
   a_bank_wr_pow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_wr && ld_h_gnt |-> row_pair != pow_h_pair);
+  assert property (@(posedge clk) disable iff (!rst_n) row_wr |-> !ld_h_gnt);
 
   a_bank_ant_pow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -292,8 +291,8 @@ module bz_pc_load_chk (
   a_wr_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) row_wr |-> resv);
 
-  a_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_h_gnt |-> pow_h_req);
+  a_gnt_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_h_gnt == !resv);
 
   a_wr_owned :
   assert property (@(posedge clk) disable iff (!rst_n)

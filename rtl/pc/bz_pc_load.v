@@ -1,7 +1,10 @@
 // Channel loader of the precoder. The framer checks each packet's tag against
 // the slot it expects and loads it, discards it or first erases the slots it
 // skipped, and gives every slot a token stream to the inverse and a record to
-// the symbols unit. Eight beats of a loaded slot make one row, which is
+// the symbols unit. The framer looks at a packet's first beat for a cycle
+// before it takes or discards it, and pops the descriptor queue a cycle after
+// the take, so the stream's ready and the queue's pop come from registers.
+// Eight beats of a loaded slot make one row, which is
 // written into the H plane of the slot's pair and handed to the Gram engine
 // one antenna a cycle, and every 64 beats the regularized Gram word of one
 // subcarrier follows its token to the inverse.
@@ -174,10 +177,15 @@ module bz_pc_load (
   wire ld_tag_ahead = !ld_tag_equal && !ld_tag_behind;
   wire ld_ahead_queued = ({1'b0, ctl_desc_level} > ld_tag_diff);
 
+  // The queue head and level are stale in the cycle of a registered pop,
+  // so the framer makes no decision on them in that cycle
+  reg ld_desc_take_q;
+  wire ld_desc_fresh = ctl_desc_valid && !ld_desc_take_q;
+
   // A subcarrier starts only with room for its token and its Gram word
   wire ld_start_ok = ld_tokq_in_ready && (ld_ctok_q < LD_CTOK_MAX);
-  wire ld_head_ok = ctl_desc_valid && ld_free_any && ld_start_ok && ld_slotq_room && ld_ledger_room;
-  wire ld_skip_ok = ld_tokq_in_ready && ld_slotq_room && ld_ledger_room && ctl_desc_valid;
+  wire ld_head_ok = ld_desc_fresh && ld_free_any && ld_start_ok && ld_slotq_room && ld_ledger_room;
+  wire ld_skip_ok = ld_tokq_in_ready && ld_slotq_room && ld_ledger_room && ld_desc_fresh;
   wire ld_in_head = (ld_state_q == LD_HEAD);
   wire ld_in_data = (ld_state_q == LD_DATA);
 
@@ -190,13 +198,17 @@ module bz_pc_load (
   wire ld_row_yield = ld_row_next && ld_pow_turn_q;
   wire ld_resv = ld_row_next && !ld_pow_turn_q;
 
-  // Ready. Only the first beat of a packet looks at its tag, and only while
-  // it is offered.
+  // Ready. The first beat of a packet is looked at in the cycle it is first
+  // offered and taken or discarded from the next one, by the registered
+  // decision. The source holds the beat meanwhile, and every condition of the
+  // decision only improves while the framer waits in LD_HEAD.
   reg ld_ready;
+  reg ld_head_go_q;
+  wire ld_head_go;
 
   always @(*) begin
     case (ld_state_q)
-      LD_HEAD: ld_ready = s_chn_tvalid && (ld_tag_equal ? ld_head_ok : ld_tag_behind);
+      LD_HEAD: ld_ready = ld_head_go_q;
       LD_DATA: ld_ready = ((ld_beat_q[5:0] != 6'd0) || ld_start_ok) && !ld_row_yield;
       LD_DROP: ld_ready = 1'b1;
       default: ld_ready = 1'b0;
@@ -235,13 +247,16 @@ module bz_pc_load (
   wire ld_loaded = ld_load_beat && s_chn_tlast && ld_at_last;
   wire ld_erase = ld_load_beat && (s_chn_tlast != ld_at_last);
   wire ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
-  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued;
+  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued &&
+      !ld_desc_take_q;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
   wire ld_err_event = (ld_fire && ld_in_head && ld_tag_behind) || ld_skip_enter || ld_erase;
 
-  assign ld_desc_take = ld_take_head || ld_skip_one;
+  assign ld_head_go = ld_in_head && s_chn_tvalid && !ld_fire &&
+      (ld_tag_equal ? ld_head_ok : ld_tag_behind);
+  assign ld_desc_take = ld_desc_take_q;
 
   // Framer transitions
   always @(*) begin
@@ -287,8 +302,12 @@ module bz_pc_load (
       ld_skip_tag_q <= {PC_TAG_W{1'b0}};
       ld_beat_q <= {LD_BEAT_W{1'b0}};
       ld_chn_err <= 1'b0;
+      ld_head_go_q <= 1'b0;
+      ld_desc_take_q <= 1'b0;
     end else begin
       ld_state_q <= ld_state_d;
+      ld_head_go_q <= ld_head_go;
+      ld_desc_take_q <= ld_take_head || ld_skip_one;
       ld_chn_err <= ld_err_event;
       if (ld_slot_end) begin
         ld_tag_q <= ld_tag_q + 1'b1;
@@ -495,7 +514,6 @@ module bz_pc_load (
       .clk             (clk),
       .rst_n           (rst_n),
       .hram_resv       (ld_resv),
-      .hram_resv_pair  (ld_slot_pair_q),
       .hram_wr_go      (ld_row_done),
       .hram_wr_pair    (ld_cur_pair),
       .hram_wr_addr    (ld_beat_idx[LD_BEAT_W-1:3]),

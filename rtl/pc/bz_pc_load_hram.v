@@ -2,7 +2,10 @@
 // banks, bank j holding antenna 8g + j of row (k, g). The loader writes a whole
 // row at once and reserves the plane a cycle ahead, the antennas unit reads
 // the plane in use and is always granted, and the power unit reads the plane
-// being prepared when neither of the others holds it. Requests are decoded
+// being prepared in any cycle without a reservation. The grant is offered
+// from the reservation alone, so it does not wait for a request. The two
+// readers never share a pair, because a pair is in use only after its
+// preparation has ended. Requests are decoded
 // into registers of each bank, because a request bit would otherwise drive
 // the pins of 40 macros, so a bank is accessed the cycle after the request
 // and its word reaches the port the cycle after that.
@@ -10,7 +13,6 @@ module bz_pc_load_hram (
     clk,
     rst_n,
     hram_resv,
-    hram_resv_pair,
     hram_wr_go,
     hram_wr_pair,
     hram_wr_addr,
@@ -34,7 +36,6 @@ module bz_pc_load_hram (
   input wire clk;
   input wire rst_n;
   input wire hram_resv;
-  input wire hram_resv_pair;
   input wire hram_wr_go;
   input wire hram_wr_pair;
   input wire [PC_HADDR_W-1:0] hram_wr_addr;
@@ -53,12 +54,10 @@ module bz_pc_load_hram (
   genvar gp;
   genvar gb;
 
-  // Power unit grant: the loader's reservation and the antennas unit first
-  wire hram_pow_resv_clash = hram_resv && (hram_resv_pair == pow_h_pair);
-  wire hram_pow_ant_clash = ant_h_req && (ant_h_pair == pow_h_pair);
-
-  assign ld_h_gnt = pow_h_req && !hram_pow_resv_clash && !hram_pow_ant_clash;
-  assign hram_pow_blocked = pow_h_req && hram_pow_resv_clash;
+  // Power unit grant. A reservation holds back the power unit's read of
+  // either plane, which costs it one cycle in eight at most.
+  assign ld_h_gnt = !hram_resv;
+  assign hram_pow_blocked = pow_h_req && hram_resv;
 
   // Read plane of each port, two cycles after its request
   reg hram_pow_pair_q;
@@ -87,7 +86,7 @@ module bz_pc_load_hram (
     for (gp = 0; gp < PC_NPAIR; gp = gp + 1) begin : g_plane
       wire plane_wr = hram_wr_go && (hram_wr_pair == gp);
       wire plane_ant = ant_h_req && (ant_h_pair == gp);
-      wire plane_pow = ld_h_gnt && (pow_h_pair == gp);
+      wire plane_pow = pow_h_req && ld_h_gnt && (pow_h_pair == gp);
       wire [PC_HADDR_W-1:0] plane_addr = plane_wr ? hram_wr_addr :
           plane_ant ? ant_h_addr : pow_h_addr;
 

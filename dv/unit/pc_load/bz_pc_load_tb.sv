@@ -220,6 +220,7 @@ module bz_pc_load_tb;
   int stalls_mid = 0;
   int stalls_first = 0;
   bit in_packet = 0;
+  bit first_wait_q = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -230,8 +231,11 @@ module bz_pc_load_tb;
         beat_idx  <= beat_idx + 1;
       end
       if (s_chn_tvalid && !s_chn_tready && in_packet) stalls_mid <= stalls_mid + 1;
-      // A first beat of the expected tag waits only for its descriptor or a pair
-      if (s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
+      // A first beat of the expected tag waits only for its descriptor or a
+      // pair, after the one cycle in which the loader looks at it
+      first_wait_q <= s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
+          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any;
+      if (first_wait_q && s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
           u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any) begin
         stalls_first <= stalls_first + 1;
       end
