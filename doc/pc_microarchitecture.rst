@@ -180,7 +180,20 @@ unit: ``ld_alloc[1:0]`` (one-cycle pulses).
 
 Loader to symbols unit: ``ld_slot_valid``, ``sym_slot_ready``, ``ld_slot``
 (20). The symbols unit takes a record into a one-record register, and
-``sym_slot_ready`` is high while that register is empty. Symbols unit to antennas unit (valid/ready), one subcarrier a
+``sym_slot_ready`` is high while that register is empty.
+
+The symbols unit also takes the first beat of a symbol packet into a one-beat
+register, and its framer decides on that register. The beat is taken as soon
+as the current slot could start a block with it (the slot is taken, its beta
+was ready a cycle earlier and an item can be issued), or a cycle after its
+tag was seen to be behind, so ``s_sym_tready`` comes from registers. The
+block's first item is issued the cycle after the beat arrives, which keeps a
+stream at line rate free of backpressure. A packet whose tag is ahead has its
+first beat taken while the current slot is still open. That beat then waits
+in the register, with ``s_sym_tready`` low, while the slots before it end and
+its own slot's beta step finishes.
+
+Symbols unit to antennas unit (valid/ready), one subcarrier a
 transfer at most every eight cycles:
 
 ===================== ==== ================================================

@@ -37,7 +37,9 @@ module bz_pc_sym_chk (
     cq_level,
     dq_level,
     in_pop,
-    in_valid
+    in_valid,
+    hold_valid,
+    hold_load
 );
 
   `include "bz_pc_defs.vh"
@@ -81,6 +83,8 @@ module bz_pc_sym_chk (
   input logic [2:0] dq_level;
   input logic in_pop;
   input logic in_valid;
+  input logic hold_valid;
+  input logic hold_load;
 
   logic [PC_TAG_W-1:0] take_tag_q;
   logic [PC_TAG_W-1:0] framer_tag_q;
@@ -169,10 +173,17 @@ module bz_pc_sym_chk (
   a_fifo_pairing :
   assert property (@(posedge clk) disable iff (!rst_n) dq_level <= cq_level);
 
-  // The framer takes exactly the beats that move, and holds the stream while
-  // it waits
+  // The framer takes exactly the beats that move, a first beat through its
+  // register, and holds the stream while it waits
   a_take_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pop == (s_sym_tvalid && s_sym_tready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_sym_tvalid && s_sym_tready) == (hold_load || (in_pop && !hold_valid)));
+
+  a_hold_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> !s_sym_tready);
+
+  a_hold_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && in_pop |=> !hold_valid);
 
   a_wait_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || in_pop || !s_sym_tready);
@@ -254,5 +265,7 @@ bind bz_pc_sym bz_pc_sym_chk u_bz_pc_sym_chk (
     .cq_level(sym_cq_level),
     .dq_level(sym_dq_level),
     .in_pop(sym_pop),
-    .in_valid(sym_head_valid)
+    .in_valid(sym_head_valid),
+    .hold_valid(sym_hold_valid_q),
+    .hold_load(sym_hold_load)
 );

@@ -1,7 +1,8 @@
 // Symbols unit of the precoder. The framer takes the slot records from the
 // loader in tag order, through a one-record register so that the record
 // handshake has no path through the unit, and checks each block's tag and
-// index at its first beat. It issues one item at most every eight cycles: a subcarrier to
+// index at its first beat, which waits in a one-beat register so that the
+// stream's ready comes from registers. It issues one item at most every eight cycles: a subcarrier to
 // precode, a zero subcarrier of an erased slot, or the release marker that
 // ends a slot. Items carry a credit on the control FIFO from the issue until
 // the antennas unit takes them, so the data path never has to stall.
@@ -170,12 +171,25 @@ module bz_pc_sym (
   reg [PC_BM_W-1:0] sym_iss_bm_q;
   reg [PC_BE_W-1:0] sym_iss_be_q;
 
-  // The beat on the stream. A waiting first beat is looked at without
-  // being taken, so the stream is held with s_sym_tready low.
-  wire sym_head_valid = s_sym_tvalid && rst_n;
-  wire [PC_AXIS_W-1:0] sym_head_data = s_sym_tdata;
-  wire [PC_SYM_TUSER_W-1:0] sym_head_user = s_sym_tuser;
-  wire sym_head_last = s_sym_tlast;
+  // First-beat register. In SYM_HEAD a packet's first beat is taken into it
+  // once the current slot can start a block, or a cycle after it was seen to
+  // be behind, and the framer decides on the register. Other beats go to
+  // the framer straight from the stream.
+  reg sym_hold_valid_q;
+  reg [PC_AXIS_W-1:0] sym_hold_data_q;
+  reg [PC_SYM_TUSER_W-1:0] sym_hold_user_q;
+  reg sym_hold_last_q;
+  reg sym_peek_q;
+  reg [PC_NPAIR-1:0] sym_beta_ready_q;
+  wire sym_in_head = (sym_state_q == SYM_HEAD);
+  wire sym_fire = s_sym_tvalid && s_sym_tready;
+  wire sym_hold_load = sym_fire && sym_in_head;
+
+  // The beat the framer looks at
+  wire sym_head_valid = sym_hold_valid_q || (!sym_in_head && s_sym_tvalid && rst_n);
+  wire [PC_AXIS_W-1:0] sym_head_data = sym_hold_valid_q ? sym_hold_data_q : s_sym_tdata;
+  wire [PC_SYM_TUSER_W-1:0] sym_head_user = sym_hold_valid_q ? sym_hold_user_q : s_sym_tuser;
+  wire sym_head_last = sym_hold_valid_q ? sym_hold_last_q : s_sym_tlast;
 
   // verilator lint_off UNUSEDSIGNAL
   // No level is needed, and the data FIFO's valid implies the control FIFO's
@@ -218,15 +232,51 @@ module bz_pc_sym (
   wire [PC_UVEC_W-1:0] sym_dp_u;
   wire [PC_F_W-1:0] sym_dp_f;
 
-  // The first beat of a block that can start is taken as it is decided, so a
-  // stream at line rate sees no backpressure. A one-beat block goes the long
-  // way to keep its two errors in separate cycles.
-  assign sym_first_now = (sym_state_q == SYM_HEAD) && sym_act_q && sym_head_valid &&
+  // The first beat of a block that can start is issued as it is decided,
+  // the cycle after it was taken, so a stream at line rate sees no
+  // backpressure. A one-beat block goes the long way to keep its two errors
+  // in separate cycles.
+  assign sym_first_now = sym_in_head && sym_act_q && sym_head_valid &&
       !sym_behind && !sym_ahead && (sym_blk_next || sym_blk_ahead) && sym_beta_ok &&
       sym_slot_ok && !sym_head_last;
 
-  assign s_sym_tready = rst_n && (sym_first_now || ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
-                                  (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
+  // A first beat is taken when the current slot could start a block with it.
+  // beta ready is registered here, which only delays a start by a cycle,
+  // because a slot's pair cannot lose its beta while the slot is current.
+  wire sym_head_open = sym_act_q && (sym_slot_erased || sym_beta_ready_q[sym_slot_pair]) &&
+      sym_slot_ok;
+  wire [PC_TAG_W-1:0] sym_port_diff = s_sym_tuser[PC_BLK_W+:PC_TAG_W] - sym_tag_q;
+  wire sym_port_behind = sym_port_diff[PC_TAG_W-1];
+
+  assign s_sym_tready = rst_n && !sym_hold_valid_q &&
+      (sym_in_head ? (sym_head_open || sym_peek_q) :
+                     ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
+                     (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_hold_valid_q <= 1'b0;
+      sym_peek_q <= 1'b0;
+      sym_beta_ready_q <= {PC_NPAIR{1'b0}};
+    end else begin
+      sym_beta_ready_q <= pow_beta_ready;
+      sym_peek_q <= sym_in_head && !sym_hold_valid_q && s_sym_tvalid && !sym_fire &&
+          sym_port_behind;
+      if (sym_hold_load) begin
+        sym_hold_valid_q <= 1'b1;
+      end else if (sym_pop) begin
+        sym_hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sym_hold_load) begin
+      sym_hold_data_q <= s_sym_tdata;
+      sym_hold_user_q <= s_sym_tuser;
+      sym_hold_last_q <= s_sym_tlast;
+    end
+  end
 
   always @(*) begin
     case (sym_slot_ncode)
