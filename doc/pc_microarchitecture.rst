@@ -77,12 +77,24 @@ Signal                Bits Meaning
 ctl_desc_valid        1    queue not empty
 ctl_desc              42   head descriptor record
 ctl_desc_level        3    descriptors queued (0 to 4)
-ld_desc_take          1    pop the head (one per cycle at most)
+ld_desc_take          1    pop the head (one per cycle at most), from a
+                           register
 ===================== ==== ================================================
+
+The loader pops the head in the cycle after it has taken the descriptor, and
+makes no decision on the queue head or level in the cycle of a pop, when they
+are one entry stale. Control decides a push in the APB setup phase from the
+level and the pop of that cycle, so a take in the access cycle never changes
+it.
 
 The loader checks that an ahead tag ``T'`` has its descriptor queued
 (``ctl_desc_level`` at least ``(T' - T) mod 16 + 1``) before it erases the
-skipped slots one pop a cycle.
+skipped slots one pop every other cycle.
+
+The loader looks at the first beat of a channel packet for one cycle before
+it takes or discards it, so ``s_chn_tready`` comes from a register and a
+packet costs one cycle more than its beats. Inside a packet the stream runs
+at one beat a cycle.
 
 Loader to inverse (valid/ready): ``ld_c_valid``, ``inv_c_ready``,
 ``ld_c_word`` (1,148 bits), ``ld_c_mask`` (8), ``ld_c_tok`` (18). An abort
@@ -93,7 +105,12 @@ Inverse to power (valid/ready): ``inv_tok_valid``, ``pow_tok_ready``,
 when the token is offered.
 
 H plane ports, owned by the loader, fixed latency ``PC_RD_LAT`` (2) from the
-cycle a request is granted to the cycle the data is valid:
+cycle a request is granted to the cycle the data is valid. ``ld_h_gnt`` comes
+from the loader's row reservation alone and holds back the power unit's read
+of either plane in a reserved cycle. The power unit reads when ``pow_h_req``
+and ``ld_h_gnt`` are both high. The antennas unit and the power unit never
+read the same pair, because a pair is in use only after its preparation has
+ended, and the checker asserts it.
 
 ===================== ==== ================================================
 Signal                Bits Meaning
@@ -101,9 +118,9 @@ Signal                Bits Meaning
 pow_h_req             1    power unit read of the preparing pair
 pow_h_pair            1    its pair
 pow_h_addr            11   row ``(k, g)``, address ``8k + g``
-ld_h_gnt              1    granted this cycle (the loader's own write has
-                           priority, and it writes at most one row in eight
-                           cycles)
+ld_h_gnt              1    a request is granted this cycle (low in a cycle
+                           reserved for the loader's write, which comes at
+                           most once in eight cycles)
 ld_h_pow_rdata        1536 row: bank j (antenna 8g + j) at [192j+191:192j]
 ant_h_req             1    antennas unit read of the pair in use, always
                            granted
@@ -112,7 +129,13 @@ ant_h_addr            11
 ld_h_ant_rdata        1536
 ===================== ==== ================================================
 
-A buffer ports, owned by the inverse, with the same latency:
+A buffer ports, owned by the inverse. The symbols unit's read has the same
+fixed latency. The power unit holds its request until it is granted. The
+inverse registers the request, reads the buffer in the first cycle in which
+neither its own write nor a symbols unit read meets that pair, and raises
+``inv_a_gnt`` from a register in the cycle after the read. The word is valid
+from the cycle after the grant and holds until the power unit's next grant,
+so the power unit takes it ``PC_RD_LAT`` after the grant as before.
 
 ===================== ==== ================================================
 Signal                Bits Meaning
@@ -120,8 +143,8 @@ Signal                Bits Meaning
 pow_a_req             1    power unit read of the preparing pair
 pow_a_pair            1
 pow_a_addr            8    subcarrier k
-inv_a_gnt             1    granted this cycle (the inverse's write has
-                           priority)
+inv_a_gnt             1    the held request has been read (the inverse's
+                           write and the symbols unit go first)
 inv_a_pow_rdata       1159 A word
 sym_a_req             1    symbols unit read of the pair in use, always
                            granted
@@ -156,7 +179,21 @@ Power unit to symbols unit and loader: ``pow_beta_ready[1:0]``, ``pow_bm0``,
 unit: ``ld_alloc[1:0]`` (one-cycle pulses).
 
 Loader to symbols unit: ``ld_slot_valid``, ``sym_slot_ready``, ``ld_slot``
-(20). Symbols unit to antennas unit (valid/ready), one subcarrier a
+(20). The symbols unit takes a record into a one-record register, and
+``sym_slot_ready`` is high while that register is empty.
+
+The symbols unit also takes the first beat of a symbol packet into a one-beat
+register, and its framer decides on that register. The beat is taken as soon
+as the current slot could start a block with it (the slot is taken, its beta
+was ready a cycle earlier and an item can be issued), or a cycle after its
+tag was seen to be behind, so ``s_sym_tready`` comes from registers. The
+block's first item is issued the cycle after the beat arrives, which keeps a
+stream at line rate free of backpressure. A packet whose tag is ahead has its
+first beat taken while the current slot is still open. That beat then waits
+in the register, with ``s_sym_tready`` low, while the slots before it end and
+its own slot's beta step finishes.
+
+Symbols unit to antennas unit (valid/ready), one subcarrier a
 transfer at most every eight cycles:
 
 ===================== ==== ================================================
