@@ -176,7 +176,10 @@ beat ``N`` are discarded through the next TLAST. Either way ERR_SYM grows by
 
 A slot ends after its block count of blocks, or early as in the table. A
 block of a slot whose beta step has not finished waits, with
-``s_sym_tready`` low, until it has. A packet for a slot whose descriptor has
+``s_sym_tready`` low after at most its first beat, until it has. The first
+beat of a packet is taken into an input register before the framer decides
+on it, so a packet whose tag is ahead can have its first beat accepted while
+the slot it ends is still open. A packet for a slot whose descriptor has
 not been taken by the loader waits too. ``s_sym_tready`` is low in reset and
 whenever the antenna stream backs up into the symbols unit. A packet being
 discarded moves at one beat per cycle.
