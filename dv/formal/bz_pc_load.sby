@@ -1,6 +1,7 @@
 # Precoder loader: plane pair ownership, slot tokens and the H plane bank
-# ports, full proofs by property-directed reachability with N = 64 and the
-# Gram engine, normalization and RAM banks left free
+# ports, with N = 64 and the Gram engine, normalization and RAM banks left
+# free. Full proofs: use and tokens by k-induction at depth 4 with helper
+# assertions, banks by property-directed reachability.
 
 [tasks]
 use
@@ -10,11 +11,12 @@ banks
 [options]
 mode prove
 use: depth 4
+tokens: depth 4
 timeout 600
 
 [engines]
 use: smtbmc yices
-tokens: abc pdr
+tokens: smtbmc yices
 banks: abc pdr
 
 [script]

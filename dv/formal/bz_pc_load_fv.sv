@@ -359,6 +359,90 @@ module bz_pc_load_fv (
       end
     end
   end
+
+  // Induction helpers. Tags run from the last token taken through the token
+  // queue to the framer: each token keeps the tag of the one before or, after
+  // a closing or skipped slot's token, takes the next. Every queued token of
+  // a loaded slot carries a pair still being prepared for its tag, and the
+  // ghost count of a pair's queued tokens matches the queue.
+  wire [1:0] q_rd = dut.u_tokq.rd_ptr_q;
+  wire [2:0] q_count = dut.u_tokq.count_q;
+  wire [PC_TOK_W-1:0] q_tok[4];
+  wire [3:0] q_valid;
+  wire [3:0] q_ends;
+  wire [PC_TAG_W-1:0] q_next[5];
+  logic [2:0] q_work[PC_NPAIR];
+
+  assign q_next[0] = !tok_seen_q ? '0 : tok_tag_q + tok_closed_q;
+
+  for (genvar gj = 0; gj < 4; gj++) begin : g_q
+    assign q_tok[gj] = dut.u_tokq.mem_q[2'(q_rd + 2'(gj))][PC_TOK_W-1:0];
+    assign q_valid[gj] = 3'(gj) < q_count;
+    wire skip = q_tok[gj][PC_TOK_ABORT_BIT] && q_tok[gj][PC_TOK_FIRST_BIT];
+    wire close = q_tok[gj][PC_TOK_LAST_BIT] ||
+        (q_tok[gj][PC_TOK_ABORT_BIT] && !q_tok[gj][PC_TOK_FIRST_BIT]);
+    wire [PC_TAG_W-1:0] tag = q_tok[gj][PC_TOK_TAG_LSB+:PC_TAG_W];
+    wire pair = q_tok[gj][PC_TOK_PAIR_BIT];
+    assign q_ends[gj] = skip || close;
+    assign q_next[gj+1] = q_valid[gj] ? tag + q_ends[gj] : q_next[gj];
+
+    always_comb begin
+      if (rst_n && q_valid[gj]) begin
+        h_q_tag: assert (tag == q_next[gj]);
+        if (gj > 0 && skip) begin
+          h_q_skip_after: assert (q_ends[gj-1]);
+        end
+        if (gj == 0 && skip) begin
+          h_q_skip_first: assert (!tok_seen_q || tok_closed_q);
+        end
+        h_q_shape: assert ((!skip || (!q_tok[gj][PC_TOK_LAST_BIT] &&
+            q_tok[gj][PC_TOK_K_LSB+:8] == 8'd0)) &&
+            (!(q_tok[gj][PC_TOK_ABORT_BIT] && !q_tok[gj][PC_TOK_FIRST_BIT]) ||
+             !q_tok[gj][PC_TOK_LAST_BIT]) &&
+            (q_tok[gj][PC_TOK_ABORT_BIT] || !q_tok[gj][PC_TOK_FIRST_BIT] ||
+             q_tok[gj][PC_TOK_K_LSB+:8] == 8'd0));
+        if (!skip) begin
+          h_q_pair: assert (g_prep[pair] && !g_closed[pair] && g_tag[pair] == tag);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PC_NPAIR; p++) begin
+      q_work[p] = '0;
+      for (int j = 0; j < 4; j++) begin
+        if (q_valid[j] && !(q_tok[j][PC_TOK_ABORT_BIT] && q_tok[j][PC_TOK_FIRST_BIT]) &&
+            q_tok[j][PC_TOK_PAIR_BIT] == p) begin
+          q_work[p] = q_work[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_q_count: assert (q_count <= 3'd4 && dut.u_tokq.wr_ptr_q == 2'(q_rd + 2'(q_count)));
+      h_q_work0: assert (work[0] == q_work[0]);
+      h_q_work1: assert (work[1] == q_work[1]);
+      h_q_framer: assert (dut.ld_tag_q == q_next[4]);
+      h_slot_n: assert (dut.ld_slot_ncode_q == PC_N64 && dut.ld_slot_last_q == 14'd4095 &&
+          dut.ld_beat_q <= (dut.ld_in_data ? 14'd4095 : 14'd4096));
+      if (dut.ld_in_data && dut.ld_beat_q[5:0] != 6'd0) begin
+        h_q_room: assert (q_count < 3'd4);
+      end
+      h_take_tag: assert (take_tag_q == dut.ld_tag_q + dut.ld_in_data);
+      if (dut.ld_in_data) begin
+        h_slot_tag: assert (dut.ld_slot_tag_q == dut.ld_tag_q);
+      end
+      if (!dut.ld_in_data && q_count != 0) begin
+        h_q_last_ends: assert (q_ends[3'(q_count - 1'b1)]);
+      end
+      if (!dut.ld_in_data && q_count == 0 && tok_seen_q) begin
+        h_taken_ends: assert (tok_closed_q);
+      end
+    end
+  end
 `endif
 
 `ifdef PC_FV_BANKS
