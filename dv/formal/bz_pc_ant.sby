@@ -1,20 +1,25 @@
 # Precoder antennas unit: eight beats per record, one packet of 8N beats per
-# block, release markers after every earlier beat, full proof by
-# property-directed reachability with N = 64 and the products and H plane
-# data left free
+# block with TLAST on its last beat, release markers after every earlier
+# beat, and the block's tag and index on every beat (headers), with N = 64
+# and the products and H plane data left free. Full proofs by k-induction at
+# depth 4 with helper assertions.
 
 [tasks]
 packets
+headers
 
 [options]
 mode prove
-timeout 600
+depth 4
+packets: timeout 600
+headers: timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -I . --top bz_pc_ant_fv bz_pc_stubs.sv bz_fifo.v bz_pc_ant.v bz_pc_ant_fv.sv
+packets: read_slang -I . -D PC_FV_NO_TUSER --top bz_pc_ant_fv bz_pc_stubs.sv bz_fifo.v bz_pc_ant.v bz_pc_ant_fv.sv
+headers: read_slang -I . --top bz_pc_ant_fv bz_pc_stubs.sv bz_fifo.v bz_pc_ant.v bz_pc_ant_fv.sv
 prep -top bz_pc_ant_fv
 flatten
 setundef -undriven -anyseq

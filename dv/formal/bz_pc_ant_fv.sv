@@ -235,8 +235,10 @@ module bz_pc_ant_fv (
       // tag and index on every beat
       if (m_ant_tvalid) begin
         a_o_tlast: assert (m_ant_tlast == (out_beat == BEAT_LAST));
+`ifndef PC_FV_NO_TUSER
         a_o_tuser: assert (m_ant_tuser[PC_TAG_W+:PC_TAG_W] == hdr_tag[hdr_rd] &&
             m_ant_tuser[0+:PC_BLK_W] == hdr_blk[hdr_rd]);
+`endif
       end
 
       // A marker is held until every earlier beat has left, then releases
@@ -246,6 +248,94 @@ module bz_pc_ant_fv (
           (mark_done_q && ant_use_done == (done_pair_q ? 2'b10 : 2'b01)));
       if (mark_live) begin
         a_o_mark_owed: assert (mark_owed <= owed);
+      end
+    end
+  end
+
+  // Induction helpers. Every beat in the output FIFO and the pipeline, and
+  // the next beat of the record, sits at its place in the packet counted
+  // from the next beat out, and the credit and both FIFOs agree with it.
+  wire [4:0] level = dut.ant_out_level;
+  wire [3:0] ctl_rd = dut.u_out_ctl.rd_ptr_q;
+  logic [4:0] ahead[10];
+
+  always_comb begin
+    ahead[9] = level;
+    for (int st = 8; st >= 0; st--) begin
+      ahead[st] = ahead[st+1] + 5'(dut.ant_bv_q[st+1]);
+    end
+  end
+
+  wire [8:0] rec_pos = out_beat + 9'(ahead[0]) + 9'(dut.ant_bv_q[0]);
+
+  // Header of the beat that many places behind the next one out, the next
+  // block's once the place passes the packet's end. The input cursor is the
+  // place the next record starts at.
+  function automatic logic hdr_at(input logic [4:0] behind);
+    return hdr_rd ^ ((10'(out_beat) + 10'(behind)) >= 10'd512);
+  endfunction
+
+  wire [9:0] cursor = 10'(out_beat) + 10'(owed);
+
+  always_comb begin
+    if (rst_n) begin
+`ifndef PC_FV_NO_TUSER
+      h_hdr_count: assert (hdr_wr == (hdr_rd ^ (cursor != 0 && cursor <= 10'd512)));
+      if (cursor != 0) begin
+        h_hdr_input: assert (hdr_tag[!hdr_wr] == blk_tag && hdr_blk[!hdr_wr] == blk_idx);
+      end
+      if (dut.ant_rec_valid_q && !dut.ant_rec_rel_q) begin
+        h_rec_hdr: assert (dut.ant_rec_tag_q == blk_tag && dut.ant_rec_blk_q == blk_idx);
+      end
+`endif
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_credit: assert (dut.ant_cnt_q == 5'($countones(dut.ant_bv_q)) + level &&
+          dut.ant_cnt_q <= 5'd16);
+      h_fifos: assert (dut.ant_ctl_level == level && level <= 5'd16 &&
+          dut.u_out_data.rd_ptr_q == ctl_rd &&
+          dut.u_out_data.wr_ptr_q == 4'(ctl_rd + 4'(level)) &&
+          dut.u_out_ctl.wr_ptr_q == 4'(ctl_rd + 4'(level)) &&
+          dut.u_out_data.count_q == level && dut.u_out_ctl.count_q == level);
+      h_next_rec: assert (out_beat + 9'(owed) == {k_next[5:0], 3'd0} && k_next[7:6] == 2'd0);
+      h_marker: assert (mark_live == (dut.ant_rec_valid_q && dut.ant_rec_rel_q));
+      if (mark_live) begin
+        h_mark_owed: assert (mark_owed == owed && mark_pair == dut.ant_rec_pair_q);
+      end
+      if (dut.ant_rec_valid_q && !dut.ant_rec_rel_q) begin
+        h_rec: assert (rec_pos == {dut.ant_rec_k_q[5:0], dut.ant_g_q} &&
+            dut.ant_rec_k_q[7:6] == 2'd0 && dut.ant_rec_ncode_q == NCODE);
+      end
+    end
+  end
+
+  for (genvar gs = 0; gs < 10; gs++) begin : g_stage
+    wire [8:0] pos = out_beat + 9'(ahead[gs]);
+
+    always_comb begin
+      if (rst_n && dut.ant_bv_q[gs]) begin
+        h_stage_last: assert (dut.ant_bc_q[gs][2] == (pos == BEAT_LAST));
+`ifndef PC_FV_NO_TUSER
+        h_stage_hdr: assert (dut.ant_bc_q[gs][4+:4] == hdr_tag[hdr_at(ahead[gs])] &&
+            dut.ant_bc_q[gs][8+:4] == hdr_blk[hdr_at(ahead[gs])]);
+`endif
+      end
+    end
+  end
+
+  for (genvar gj = 0; gj < 16; gj++) begin : g_entry
+    wire [8:0] pos = out_beat + 9'(gj);
+
+    always_comb begin
+      if (rst_n && 5'(gj) < level) begin
+        h_entry_last: assert (dut.u_out_ctl.mem_q[4'(ctl_rd + 4'(gj))][9] == (pos == BEAT_LAST));
+`ifndef PC_FV_NO_TUSER
+        h_entry_hdr: assert (dut.u_out_ctl.mem_q[4'(ctl_rd + 4'(gj))][4+:4] == hdr_tag[hdr_at(5'(gj))] &&
+            dut.u_out_ctl.mem_q[4'(ctl_rd + 4'(gj))][0+:4] == hdr_blk[hdr_at(5'(gj))]);
+`endif
       end
     end
   end
