@@ -24,7 +24,10 @@ module bz_pc_formal_load_chk (
     input logic pow_h_pair,
     input logic ld_h_gnt,
     input logic ant_h_req,
-    input logic ant_h_pair
+    input logic ant_h_pair,
+    input logic ld_in_data,
+    input logic ld_slot_pair_q,
+    input logic [3:0] ld_slot_tag_q
 );
 
   `include "bz_pc_defs.vh"
@@ -172,6 +175,15 @@ module bz_pc_formal_load_chk (
   a_p_first_tok :
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_c_valid && !c_abort && c_first |-> ld_c_tok[PC_TOK_K_LSB+:8] == 8'd0);
+
+  // The slot being loaded owns both parts of its pair, not yet closed
+  a_p_loading_use :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_in_data |-> g_use[ld_slot_pair_q]);
+
+  a_p_loading_prep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_in_data |-> g_prep[ld_slot_pair_q] && !g_closed[ld_slot_pair_q] &&
+      g_tag[ld_slot_pair_q] == ld_slot_tag_q);
 
   a_b_gnt_req :
   assert property (@(posedge clk) disable iff (!rst_n) ld_h_gnt |-> pow_h_req);
