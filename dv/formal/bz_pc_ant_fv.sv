@@ -252,6 +252,7 @@ module bz_pc_ant_fv (
     end
   end
 
+`ifndef PC_FV_NO_HELPERS
   // Induction helpers. Every beat in the output FIFO and the pipeline, and
   // the next beat of the record, sits at its place in the packet counted
   // from the next beat out, and the credit and both FIFOs agree with it.
@@ -339,6 +340,8 @@ module bz_pc_ant_fv (
       end
     end
   end
+
+`endif
 
   always_ff @(posedge clk) begin
     if (rst_n && started) begin

@@ -154,4 +154,130 @@ module bz_pc_inv_fv (
     end
   end
 
+`ifndef PC_FV_NO_HELPERS
+  // Induction helpers. Busy engines run from the release pointer to the take
+  // pointer, and the k-th token with an A word in the queue belongs to the
+  // k-th of them, with its pair. Engines are started, finish, are written
+  // and released in that order, and the closing token of a pair is the last
+  // token of that pair in the queue.
+  function automatic logic [2:0] eng_add(input logic [2:0] e, input logic [4:0] n);
+    return 3'((5'(e) + n) % 5'd7);
+  endfunction
+
+  wire [2:0] rel = dut.rel_ptr_q;
+  wire [3:0] q_rd = dut.u_tokq.rd_ptr_q;
+  wire [4:0] q_count = dut.u_tokq.count_q;
+  wire [2:0] n_fe = 3'(dut.u_front.fe_valid_s1) + 3'(dut.u_front.fe_valid_s2) +
+      3'(dut.u_front.fe_valid_s3);
+  wire [6:0] running;
+  logic [4:0] n_busy;
+  logic [4:0] n_written;
+  logic [4:0] a_before[17];
+  logic [4:0] q_work[PC_NPAIR];
+  logic [1:0] q_closing[PC_NPAIR];
+  wire [PC_TOK_W-1:0] q_tok[16];
+  wire [15:0] q_valid;
+  wire [15:0] q_aword;
+
+  assign running[0] = dut.g_eng[0].u_eng.running_q;
+  assign running[1] = dut.g_eng[1].u_eng.running_q;
+  assign running[2] = dut.g_eng[2].u_eng.running_q;
+  assign running[3] = dut.g_eng[3].u_eng.running_q;
+  assign running[4] = dut.g_eng[4].u_eng.running_q;
+  assign running[5] = dut.g_eng[5].u_eng.running_q;
+  assign running[6] = dut.g_eng[6].u_eng.running_q;
+
+  for (genvar gi = 0; gi < 16; gi++) begin : g_q
+    assign q_tok[gi] = dut.u_tokq.mem_q[4'(q_rd + 4'(gi))];
+    assign q_valid[gi] = 5'(gi) < q_count;
+    assign q_aword[gi] = q_valid[gi] && !q_tok[gi][PC_TOK_ABORT_BIT];
+  end
+
+  always_comb begin
+    n_busy = 5'($countones(dut.eng_busy_q));
+    n_written = 5'($countones(dut.eng_written_q));
+    a_before[0] = '0;
+    for (int i = 0; i < 16; i++) a_before[i+1] = a_before[i] + 5'(q_aword[i]);
+    for (int p = 0; p < PC_NPAIR; p++) begin
+      q_work[p] = '0;
+      q_closing[p] = '0;
+      for (int i = 0; i < 16; i++) begin
+        if (q_valid[i] && !(q_tok[i][PC_TOK_ABORT_BIT] && q_tok[i][PC_TOK_FIRST_BIT]) &&
+            q_tok[i][PC_TOK_PAIR_BIT] == p) begin
+          q_work[p] = q_work[p] + 1'b1;
+          if (q_tok[i][PC_TOK_LAST_BIT] || q_tok[i][PC_TOK_ABORT_BIT]) begin
+            q_closing[p] = q_closing[p] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_ptrs: assert (rel <= 3'd6 && dut.take_ptr_q <= 3'd6 && dut.load_ptr_q <= 3'd6 &&
+          dut.wr_ptr_q <= 3'd6 && (!dut.wr_valid_q || dut.wr_eng_q <= 3'd6));
+      h_queue: assert (q_count <= 5'd16 && dut.u_tokq.wr_ptr_q == 4'(q_rd + 4'(q_count)));
+      h_engines: assert (a_before[16] == n_busy && n_busy <= 5'd7 &&
+          dut.take_ptr_q == eng_add(rel, n_busy));
+      h_front: assert (n_fe <= 3'd1 && 5'(n_fe) <= n_busy &&
+          dut.load_ptr_q == eng_add(rel, n_busy - 5'(n_fe)));
+      h_write: assert (n_written + 5'(dut.wr_valid_q) <= n_busy - 5'(n_fe) &&
+          dut.wr_ptr_q == eng_add(rel, n_written + 5'(dut.wr_valid_q)));
+      if (dut.wr_valid_q) begin
+        h_write_eng: assert (dut.wr_eng_q == eng_add(rel, n_written) &&
+            dut.wr_pair_q == dut.eng_pair_q[dut.wr_eng_q]);
+      end
+      h_work0: assert (work[0] == q_work[0] && closing[0] == (q_closing[0] != 0) &&
+          q_closing[0] <= 2'd1);
+      h_work1: assert (work[1] == q_work[1] && closing[1] == (q_closing[1] != 0) &&
+          q_closing[1] <= 2'd1);
+    end
+  end
+
+  for (genvar gi = 0; gi < 16; gi++) begin : g_q_help
+    wire own = q_valid[gi] && !(q_tok[gi][PC_TOK_ABORT_BIT] && q_tok[gi][PC_TOK_FIRST_BIT]);
+    wire close = q_tok[gi][PC_TOK_LAST_BIT] || q_tok[gi][PC_TOK_ABORT_BIT];
+    logic later_same;
+
+    always_comb begin
+      later_same = 1'b0;
+      for (int j = gi + 1; j < 16; j++) begin
+        if (q_valid[j] && !(q_tok[j][PC_TOK_ABORT_BIT] && q_tok[j][PC_TOK_FIRST_BIT]) &&
+            q_tok[j][PC_TOK_PAIR_BIT] == q_tok[gi][PC_TOK_PAIR_BIT]) begin
+          later_same = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && q_aword[gi]) begin
+        h_q_engine: assert (dut.eng_pair_q[eng_add(rel, a_before[gi])] ==
+            q_tok[gi][PC_TOK_PAIR_BIT]);
+      end
+      // Nothing of a pair follows its closing token
+      if (rst_n && own && close) begin
+        h_q_close_last: assert (!later_same);
+      end
+    end
+  end
+
+  for (genvar ge = 0; ge < 7; ge++) begin : g_eng_help
+    wire [2:0] place = 3'((ge + 7 - rel) % 7);
+
+    always_comb begin
+      if (rst_n) begin
+        h_busy: assert (dut.eng_busy_q[ge] == (5'(place) < n_busy));
+        h_written: assert (dut.eng_written_q[ge] == (5'(place) < n_written));
+        if (5'(place) >= n_written + 5'(dut.wr_valid_q) &&
+            5'(place) < n_busy - 5'(n_fe)) begin
+          h_run_or_ready: assert (running[ge] != dut.eng_ready_q[ge]);
+        end else begin
+          h_idle: assert (!running[ge] && !dut.eng_ready_q[ge]);
+        end
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -275,6 +275,7 @@ module bz_pc_load_fv (
     end
   end
 
+`ifndef PC_FV_NO_HELPERS
   // Induction helpers: the ledger's cursors are the ghost counts, every
   // pending entry tells whether its slot holds a pair, and a pair's owner is
   // pending or is the slot being loaded
@@ -312,6 +313,7 @@ module bz_pc_load_fv (
       end
     end
   end
+`endif
 `endif
 
 `ifdef PC_FV_TOKENS
@@ -360,6 +362,7 @@ module bz_pc_load_fv (
     end
   end
 
+`ifndef PC_FV_NO_HELPERS
   // Induction helpers. Tags run from the last token taken through the token
   // queue to the framer: each token keeps the tag of the one before or, after
   // a closing or skipped slot's token, takes the next. Every queued token of
@@ -443,6 +446,7 @@ module bz_pc_load_fv (
       end
     end
   end
+`endif
 `endif
 
 `ifdef PC_FV_BANKS

@@ -6,7 +6,8 @@ SBY ?= sby
 PC_FORMAL_DIR := dv/formal
 PC_FORMAL_BUILD := $(abspath $(BUILD))/formal-pc
 PC_FORMAL_JOBS := bz_pc_ctrl@queue bz_pc_ctrl@status bz_pc_ctrl@limit \
-	bz_pc_load@use bz_pc_load@tokens bz_pc_load@banks
+	bz_pc_load@use bz_pc_load@tokens bz_pc_load@banks bz_pc_inv@abuf \
+	bz_pc_ant@packets bz_pc_ant@headers
 PC_FORMAL_RESULTS := $(addprefix $(PC_FORMAL_BUILD)/,$(addsuffix .result,$(PC_FORMAL_JOBS)))
 
 .PHONY: formal-pc formal-pc-force
