@@ -2,7 +2,8 @@
 # block with TLAST on its last beat, release markers after every earlier
 # beat, and the block's tag and index on every beat (headers), with N = 64
 # and the products and H plane data left free. Full proofs by k-induction at
-# depth 4 with helper assertions.
+# depth 4 with helper assertions, in Bitwuzla, which takes the headers task
+# in under a minute where Yices took about 450 s.
 
 [tasks]
 packets
@@ -11,11 +12,10 @@ headers
 [options]
 mode prove
 depth 4
-packets: timeout 600
-headers: timeout 900
+timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 packets: read_slang -I . -D PC_FV_NO_TUSER --top bz_pc_ant_fv bz_pc_stubs.sv bz_fifo.v bz_pc_ant.v bz_pc_ant_fv.sv
