@@ -544,7 +544,212 @@ Precoder neighbour rules
 Harness              Assumption                                                       Simulation copy
 ==================== ================================================================ ==========================
 every harness        Reset is asserted in the first cycle.
-bz_pc_load           The queue head is held until taken, carries the next tag in
+bz_pc_load           The queue head is held until taken, carries the next tag in      ``a_take_tag``
+                     order and N = 64, and the level is 0 exactly when the queue is
+                     empty.
+bz_pc_load           The power unit ends a pair's slot once, and only after the       ``a_p_prep_rule``
+                     inverse has taken the slot's closing token (the use task drops
+                     the token condition).
+bz_pc_load           The symbols unit releases the ended slots in order, one at a     ``a_p_use_rule``
+                     time, and the release of a slot that owns a pair names that pair
+                     (the tokens task leaves the releases free).
+bz_pc_load (banks)   The power unit reads only a pair being prepared, the antennas    ``a_b_pow_rule``,
+                     unit only a pair in use whose preparation has ended.             ``a_b_ant_rule``
+bz_pc_load (banks)   The slot being loaded holds both busy bits of its pair, which    ``a_p_loading_use``,
+                     the use and tokens tasks prove.                                  ``a_p_loading_prep``
+bz_pc_inv            The loader holds its offer, and sends no token of a pair after   ``a_c_hold``,
+                     the slot's closing token until that token has left the inverse.  ``a_a_after_close``
+bz_pc_inv            The symbols unit reads only a pair with no token inside the      ``a_a_sym_rule``
+                     inverse.
+bz_pc_ant            Every slot has N = 64. The symbols unit holds its offer, sends   ``a_o_rec_hold``,
+                     the records of a block from subcarrier 0 to N - 1 with one tag   ``a_o_rec_k``,
+                     and block index, and sends a release marker only between blocks. ``a_o_rec_block``,
+                                                                                      ``a_o_rec_marker``
+==================== ================================================================ ==========================
+
+Every rule above except reset and N = 64 is asserted in simulation by the
+copy named beside it, so a top-level run also checks what the proofs rest on.
+The rule on the loader's own state that the banks task assumes is proved in
+the use and tokens tasks. ``dv/checkers/bz_pc_formal_props_chk.sv`` is bound
+to ``bz_pc_load`` and ``bz_pc_ant``, and ``dv/checkers/bz_pc_inv_chk.sv`` to
+``bz_pc_inv``. Both are in ``dv/pc_tb/tb.f``. With them, 29 of the 30 runs of
+``make test-pc-top`` passed in the simulator, and none of the new assertions
+fired. The one failure, ``limits_commit@1``, is the testbench's placement of
+a limit commit against the beta step (the commit landed 134 cycles from the
+step's start, aimed at one cycle before it), which fails in the same way
+without the new checkers.
+
+The proofs leave out the datapath (samples, estimates, noise variance and
+saturation counts, which the model comparison checks), the real lane latency,
+the macro tiling inside ``bz_ram_sp`` and ``bz_ram_dp``, the sequence table
+contents, what the ingress does with pilot stream errors beyond RAM ownership,
+and the counters and interrupt of the control unit, which have simulation
+checks only.
+
+``dv/checkers/bz_ce_formal_props_chk.sv`` is bound to ``bz_ce_ctrl``,
+``bz_ce_in``, ``bz_ce_idft``, ``bz_ce_dft``, ``bz_ce_out`` and ``bz_ce_fft``
+(every lane of both phases). Its shadow copies of the queue and the status FIFO
+hold every record and entry, where a proof tracks one. With the file in both
+file lists, all 36 runs of ``make test-ce-top`` and the 3 runs of ``make
+test-ce-chain`` passed in the simulator. Every one of its
+assertions was shown to fire on a planted fault in a scratch copy of the RTL,
+with one case of ``make test-ce-top`` each:
+
+===================================================== =============== ====================
+Planted fault                                         Case            Failed assertion
+===================================================== =============== ====================
+record flipped on its way into a queue that is not    back_to_back    ``a_q_rec_order``
+empty
+record with tag 3 accepted but not queued             back_to_back    ``a_q_rec_count``
+pushed record given the next tag plus one             smoke           ``a_q_push_tag``
+STATUS noise variance read from the next entry        status_full     ``a_s_read_fields``,
+                                                                      ``a_s_read_prdata``
+q odd check left out of the push rules                desc_refused    ``a_q_head_range``
+token record given m + 4                              smoke           ``a_n_tok_range``
+IDFT takes a slot while the DFT holds the tap RAM     back_to_back    ``a_i_offer_owned``
+IDFT offers its token while it still writes taps      smoke           ``a_i_offer_quiet``
+DFT frees the output RAM at the hand-over, not the    back_to_back    ``a_d_offer_owned``
+release
+erased packet sent without TLAST                      pil_skip_bad_a  ``a_o_packets``
+TLAST on every beat                                   smoke           ``a_o_owed_positive``
+every token also marked erased in the output unit     pil_skip_bad_a  ``a_o_one_token``
+IDFT lane 5 drops one output beat                     back_to_back    ``a_x_lane_valid``
+IDFT lane 5 marks a first beat mid-frame              back_to_back    ``a_x_lane_first``
+IDFT lane 5 gives a wrong index at position 17        back_to_back    ``a_x_lane_index``
+===================================================== =============== ====================
+
+Downlink precoder
+-----------------
+
+The precoder's proofs cover its descriptor queue, status FIFO and limit
+commit in the control unit, the plane pairs and slot tokens of the loader,
+the one-port banks of the H planes and A buffers, and the packets of the
+antenna stream. As for the estimator, each proof runs one real unit of
+``bz_pc_top`` inside a harness in ``dv/formal`` (``bz_pc_<unit>_fv.sv``) and
+checks immediate assertions. ``make formal-pc`` runs the tasks below and
+fails when any of them ends in anything but PASS (600 s per task, 300 s for
+the control unit). Each task writes ``build/formal-pc/<file>@<task>.log`` and
+its working folder beside it. The times are wall-clock seconds from one
+``make -j2 formal-pc`` on the shared machine.
+
+==================== ============ =================================== ======= =============
+Task                 Module       Engine                              Kind    Result as run
+==================== ============ =================================== ======= =============
+bz_pc_ctrl@queue     bz_pc_ctrl   abc pdr                             full    proved, 57 s
+bz_pc_ctrl@status    bz_pc_ctrl   abc pdr                             full    proved, 29 s
+bz_pc_ctrl@limit     bz_pc_ctrl   abc pdr                             full    proved, 65 s
+bz_pc_load@use       bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 53 s
+bz_pc_load@tokens    bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 3 s
+bz_pc_load@banks     bz_pc_load,  abc pdr                             full    proved, 2 s
+                     H planes
+bz_pc_inv@abuf       bz_pc_inv    smtbmc (Bitwuzla), k-induction 1    full    proved, 45 s
+bz_pc_ant@packets    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 13 s
+bz_pc_ant@headers    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 36 s
+==================== ============ =================================== ======= =============
+
+Every task is a full proof, none is bounded. The loader's pair and token
+proofs were first run by property-directed reachability as one task and did
+not finish in 600 s, so they are split in two and proved by k-induction. The
+use task follows the busy bits and the ledger of ended slots with the tokens
+left out, and the tokens task follows the tokens with the releases left
+free. Yices did not finish the induction step of the inverse in 600 s at
+depths 1 and 3, and took about 450 s for the antennas unit's headers, so
+these two harnesses run in Bitwuzla.
+
+The sizes are small where the unit allows it. The loader and the antennas
+unit are proved with every slot and block at N = 64, which keeps the beat
+counters short, because no rule proved here depends on N. The datapaths are
+replaced by the empty modules of ``bz_pc_stubs.sv``: the H plane and A
+buffer banks, the Gram engine, the normalization and the complex products
+leave their outputs free, so the proofs hold whatever the channel, the Gram
+words and the products are. An inverse engine keeps one rule of the real
+one, a done pulse for every start, and takes any number of cycles instead of
+about 410. The k-induction harnesses carry helper assertions (names that
+start with ``h_``). In the loader they tie the ledger of ended slots to the
+harness's record of the pairs and place every queued token by its tag, in
+the inverse they match each queued token with an A word to its engine, and
+in the antennas unit they give every beat in the pipeline and the output
+FIFO its place in the packet. Helpers are proved like any other assertion
+and have no simulation copies.
+
+Precoder properties
+~~~~~~~~~~~~~~~~~~~
+
+The harnesses keep their own record of each plane pair as the neighbours see
+it: the slot that owns it, whether the power unit has ended its preparation,
+whether the symbols unit has released it, whether the inverse has taken the
+slot's closing token (its last token, or its abort token), and how many of
+its tokens the unit still holds. Names that start with ``a_p_``, ``a_b_`` or
+``a_o_`` are in ``dv/checkers/bz_pc_formal_props_chk.sv``, and those that
+start with ``a_a_`` are in ``dv/checkers/bz_pc_inv_chk.sv``.
+
+================================================ ==================== ==========================================
+Property                                         Task                 Simulation copy
+================================================ ==================== ==========================================
+A pair is allocated only while both its busy     bz_pc_load@use       ``a_p_alloc_free``, ``a_p_alloc_one``,
+bits are clear, one pair at a time, and the                           ``a_alloc_free``
+pair 0 first rule never takes a busy pair
+Each busy bit equals the harness's record, so    bz_pc_load@use       ``a_p_prep_ghost``, ``a_p_use_ghost``
+the preparing bit is cleared only by the power
+unit's end of the owning slot and the using bit
+only by the release of the owning slot
+The release of a skipped slot clears no bit      bz_pc_load@use       ``a_p_skip_ignored``
+The slot being loaded holds both parts of its    bz_pc_load@use,      ``a_p_loading_use``, ``a_p_loading_prep``
+pair, and its tokens are not yet closed          bz_pc_load@tokens
+Every token of a loaded slot carries the pair    bz_pc_load@tokens    ``a_p_tok_pair``
+of the slot with its tag, while that pair is
+being prepared and before its closing token
+Tokens leave in slot order, and nothing of a     bz_pc_load@tokens    ``a_p_tok_order``, ``a_tok_order``
+slot follows its last or abort token
+A skipped slot's abort token stands alone, has   bz_pc_load@tokens    ``a_p_skip_tok``, ``a_p_abort_tok``,
+first set, subcarrier 0 and last clear; an                            ``a_p_first_tok``
+erased slot's abort token has first and last
+clear; a first token has subcarrier 0
+No release of a pair's preparing part while the  bz_pc_load@tokens    ``a_p_prep_idle``, ``a_release_idle``
+loader holds a token of the pair
+One access per H plane bank and cycle: the       bz_pc_load@banks     ``a_b_one_access``, ``a_bank_wr_ant``,
+loader's row write, the antennas unit's read                          ``a_bank_wr_pow``, ``a_bank_ant_pow``
+and the power unit's granted read
+Rows are written only into a pair that is        bz_pc_load@banks     ``a_b_wr_owned``, ``a_wr_owned``
+owned by both parts, and a grant follows a                            ``a_b_gnt_req``, ``a_gnt_req``
+request
+One access per A buffer and cycle: the           bz_pc_inv@abuf       ``a_a_one_access``, ``a_a_gnt_req``
+inverse's write, the symbols unit's read and
+the power unit's granted read
+An A word is written only into a pair that has   bz_pc_inv@abuf       ``a_a_wr_held``
+a token inside the inverse
+A slot's closing token leaves the inverse with   bz_pc_inv@abuf       ``a_a_close_last``
+no other token of its pair behind it
+Eight beats for every record and none for a      bz_pc_ant@packets    ``a_o_owed``, ``a_o_pop_owed``
+marker: beats owed equal the beats held in the
+record, the pipeline and the output FIFO, and
+no beat leaves that is not owed
+No push into a full output FIFO                  bz_pc_ant@packets    ``a_o_no_overflow``, ``a_push_room``
+TLAST on beat 8N - 1 of every packet and on no   bz_pc_ant@packets    ``a_o_tlast``, ``a_last_position``
+other beat
+The stream holds still while stalled             bz_pc_ant@packets    ``a_out_hold``
+A release marker waits until every earlier beat  bz_pc_ant@packets    ``a_o_marker_wait``, ``a_o_use_marker``,
+has left, then releases its own pair once                             ``a_release_empty``
+Every beat carries the tag and block index of    bz_pc_ant@headers    ``a_o_tuser``
+its block
+================================================ ==================== ==========================================
+
+Work in flight at a release is proved in three parts, one a unit, with a
+count of the pair's work held in each: tokens queued in the loader, tokens
+inside the inverse and beats inside the antennas unit. The power unit and
+the symbols unit are not proved. Their share rests on two rules that the
+proofs assume and the simulation asserts: the power unit ends a slot only
+after it has taken the slot's closing token, and the symbols unit sends a
+slot's release marker after the slot's last record.
+
+Precoder neighbour rules
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ================================================================ ==========================
+Harness              Assumption                                                       Simulation copy
+==================== ================================================================ ==========================
+every harness        Reset is asserted in the first cycle.
+bz_pc_load           The queue head is held until taken, carries the next tag in      ``a_take_tag``
                      order and N = 64, and the level is 0 exactly when the queue is
                      empty.
 bz_pc_load           The power unit ends a pair's slot once, and only after the       ``a_p_prep_rule``
