@@ -19,6 +19,8 @@ dv/checkers/bz_ce_formal_props_chk.sv
 dv/checkers/bz_pc_top_chk.sv
 dv/checkers/bz_pc_ctrl_chk.sv
 dv/checkers/bz_pc_load_chk.sv
+dv/checkers/bz_pc_inv_chk.sv
+dv/checkers/bz_pc_inv_eng_chk.sv
 dv/checkers/bz_pc_pow_chk.sv
 dv/checkers/bz_pc_sym_chk.sv
 dv/checkers/bz_pc_ant_chk.sv
