@@ -48,15 +48,28 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Repair at both corners. The hold margin covers the step from estimated to
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
-# The estimator's IDFT phase routed 4.5 ps short of hold at BC with the
-# common margin, so it is repaired with a larger one. Hold repair keeps the
-# flow's cap on buffers, because port paths no longer need hundreds of
-# picoseconds of buffers once the ports are timed against the unit's tree.
+# The estimator's IDFT phase (4.5 ps) and the address of its output RAM
+# macros (4.4 ps, against their 50 ps hold time) routed short of hold at BC
+# with the common margin, so both are repaired with a larger one. Hold repair
+# keeps the flow's cap on buffers, because port paths no longer need hundreds
+# of picoseconds of buffers once the ports are timed against the unit's tree.
 ifeq ($(BZ_UNIT),bz_ce_idft)
+export HOLD_SLACK_MARGIN ?= 45
+endif
+ifeq ($(BZ_UNIT),bz_ce_out)
 export HOLD_SLACK_MARGIN ?= 45
 endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
+
+# With 50 ps of hold uncertainty nearly every register of the distributed
+# normalize path needs a hold buffer (18,494 of its 18,571), more than the
+# flow's cap of 20 % of the cells, and the first layout stopped there and
+# routed 0.3 ps short. Its repair after the tree, and that of the channel
+# unit, which holds the same path, may add twice as many.
+ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
+export BZ_HOLD_BUFFER_PERCENT = 40
+endif
 
 # The port clock takes the unit's own tree once it is built, so the repair
 # after the tree runs in the hook, after that step, rather than before it
