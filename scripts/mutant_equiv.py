@@ -95,6 +95,37 @@ PROOFS = {
         "relation": "G(dm_lam_left_big_s7) == M(dm_lam_left_big_s7) || "
                     "(G(dm_lam_left_amt_s7) == 10'd20 && G(dm_lam_left_big_s7) && !M(dm_lam_left_big_s7))",
     },
+    "P18": {
+        "top": "bz_pc_pow_beta",
+        "lists": ["rtl/precoder.f"],
+        "free": ["beta_wait_q_$mux_Y_B"],
+        # The wait flag is read in B_XP alone and cleared on the way there,
+        # when B_SCAN moves to B_MERGE
+        "relation": "G(beta_wait_q_$mux_Y_B) == M(beta_wait_q_$mux_Y_B) || "
+                    "G(beta_state_q_$mux_Y_B) == 3'd0 || G(beta_state_q_$mux_Y_B) == 3'd1",
+    },
+    "P25": {
+        "top": "bz_pc_sym_dp",
+        "lists": ["rtl/precoder.f"],
+        "free": ["dp_conj_s1", "dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2"],
+        # The two copies differ in a lane's conjugate flag only on the
+        # diagonal, whose A entry has a zero imaginary part. The flag then
+        # meets zero products ii and ir, and x + (0 ^ n) + n is x either way.
+        # The product registers take the names dp_ii and dp_ir of the sums'
+        # side, their other aliases drive nothing.
+        # The low and high halves of a negate flag are loaded together, so
+        # they agree from the first clock edge on.
+        "relation": " && ".join(
+            [f"(((G(dp_conj_s1) ^ M(dp_conj_s1)) & 8'd{1 << lane}) == 8'd0 || "
+             f"(G(g_prod[{lane}].u_cmul.u_ii.mul_a_q) == 0 && G(g_prod[{lane}].u_cmul.u_ir.mul_a_q) == 0))"
+             for lane in range(8)] +
+            [f"(((G({flag}) ^ M({flag})) & 8'd{1 << lane}) == 8'd0 || "
+             f"(G(dp_ii[{lane}]) == 0 && G(dp_ir[{lane}]) == 0))"
+             for flag in ("dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2")
+             for lane in range(8)] +
+            [f"{side}(dp_neg_{part}_lo_s2) == {side}(dp_neg_{part}_hi_s2)"
+             for side in ("G", "M") for part in ("re", "im")]),
+    },
     "M19": {
         "top": "bz_solver",
         "lists": ["rtl/common/files.f", "rtl/solver/files.f"],
@@ -231,6 +262,10 @@ def miter(proof, gold, gate):
 
 
 def prove(mutant_id, build, timeout):
+    # The id's letter names the block whose table holds the row
+    for block, info in mutants.BLOCKS.items():
+        if mutant_id.startswith(info["id"]):
+            mutants.select_block(block)
     rows = {row["id"]: row for row in mutants.load()}
     if mutant_id not in PROOFS or mutant_id not in rows:
         print(f"{mutant_id}: no proof set up")
