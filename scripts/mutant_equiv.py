@@ -27,6 +27,10 @@ import mutants  # noqa: E402
 
 ROOT = mutants.ROOT
 RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
+# A unit whose proof needs its reset as the top delivers it (held for two
+# clock edges or more) is proved inside this module, with the top's reset
+# synchronizer in front of its rst_n and the unit's flip-flops under u_unit
+WRAPPER = "bz_proof_reset_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
 # relation they keep. In the relation, G(NAME) is a flip-flop of the original
@@ -126,6 +130,30 @@ PROOFS = {
             [f"{side}(dp_neg_{part}_lo_s2) == {side}(dp_neg_{part}_hi_s2)"
              for side in ("G", "M") for part in ("re", "im")]),
     },
+    "P12": {
+        "top": "bz_pc_inv_eng",
+        "lists": ["rtl/precoder.f"],
+        "reset_sync": True,
+        # The bare flip-flops of s2_valid and s3_valid are named after the
+        # stage they feed, and the synchronizer's after the input reset
+        "free": ["u_unit.s1_valid_$sdff_D_Q", "u_unit.s2_valid_$sdff_D_Q"],
+        # A reset step empties the issue word, so s1_post is POST_NONE after
+        # it, and s2_post after the second. The synchronizer holds reset for
+        # two steps or more, so the mutated s2_valid moves on into s3_valid
+        # only when s2_post is POST_NONE, and s3_valid then raises no s4_last.
+        # The synchronizer never holds 2'b10, and holds 2'b01 only after a
+        # reset step. That part holds from the first cycle with the reset
+        # input low, the start of every run.
+        "relation": "G(rst_n_$sdff_SRST_Q) != 2'b10 && "
+                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post) == 3'd0) && "
+                    "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
+                    "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
+                    "G(u_unit.s1_post) == 3'd0 && "
+                    "(G(u_unit.s2_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
+                    "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
+                    "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
+                    "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
+    },
     "M19": {
         "top": "bz_solver",
         "lists": ["rtl/common/files.f", "rtl/solver/files.f"],
@@ -160,6 +188,41 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else "\\" + name + " "
 
 
+def wrap_reset(tree, reads, unit, out):
+    # The unit's ports, from a first pass over its own sources
+    script = "\n".join(reads + [f"hierarchy -top {unit}", "proc", f"write_json {out}.ports.json"])
+    with open(out + ".ports.ys", "w") as handle:
+        handle.write(script + "\n")
+    with open(out + ".ports.log", "w") as log:
+        if subprocess.run(["yosys", "-q", "-s", out + ".ports.ys"], cwd=tree, stdout=log,
+                          stderr=subprocess.STDOUT).returncode != 0:
+            return None
+    with open(out + ".ports.json") as handle:
+        ports = json.load(handle)["modules"][unit]["ports"]
+    lines = ["module " + WRAPPER + " (", ",\n".join("    " + name for name in ports), ");"]
+    for name, info in ports.items():
+        lines.append(f"  {info['direction']} wire [{len(info['bits']) - 1}:0] {name};")
+    lines += [
+        "  wire unit_rst_n;",
+        "  bz_rst_sync u_rst_sync (",
+        "      .clk       (clk),",
+        "      .rst_n     (rst_n),",
+        "      .rst_sync_n(unit_rst_n)",
+        "  );",
+        f"  {unit} u_unit (",
+        ",\n".join(f"      .{name}({'unit_rst_n' if name == 'rst_n' else name})" for name in ports),
+        "  );",
+        "endmodule",
+    ]
+    path = os.path.join(tree, "proof_wrapper.v")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    more = ["read_verilog -sv proof_wrapper.v"]
+    if not any(read.endswith(" rtl/common/bz_rst_sync.v") for read in reads):
+        more.insert(0, "read_verilog -sv rtl/common/bz_rst_sync.v")
+    return more
+
+
 def prepare(side, tree, proof, out):
     incdirs = ["rtl/include"]
     files = []
@@ -178,27 +241,34 @@ def prepare(side, tree, proof, out):
         for path in dict.fromkeys(files):
             lib = "-lib " if path in RAMS else ""
             reads.append(f"read_verilog -sv {lib}{flags} {path}")
+    top = proof["top"]
+    if proof.get("reset_sync"):
+        wrapper = wrap_reset(tree, reads, top, out)
+        if wrapper is None:
+            return None
+        reads += wrapper
+        top = WRAPPER
     # Brackets of generate names would read as character classes
     keep = " ".join("w:" + re.sub(r"[\[\]]", "?", escape(name).strip()) for name in proof["free"])
     script = "\n".join(reads + [
-        f"hierarchy -top {proof['top']}",
+        f"hierarchy -top {top}",
         "proc",
         "flatten",
         "opt_clean",
         "memory -nomap",
         "memory_map",
         "opt_clean",
-        f"expose -evert {proof['top']}/t:*bz_ram_*",
+        f"expose -evert {top}/t:*bz_ram_*",
         "async2sync",
         # the reset mux takes the register's name, so name the bare flip-flop after it
         "autoname",
         f"select -assert-min 1 {keep}" if keep else "",
         "dffunmap",
-        f"expose -evert-dff {proof['top']}/t:$dff",
+        f"expose -evert-dff {top}/t:$dff",
         # function variables of clocked blocks leave undriven copies behind
         "setundef -undriven -zero",
         "opt_clean",
-        f"rename {proof['top']} {side}",
+        f"rename {top} {side}",
         f"write_rtlil {out}.il",
         f"write_json {out}.json",
         # the same copy under one name, without what drives no output or next state
@@ -287,7 +357,7 @@ def prove(mutant_id, build, timeout):
     jobs = {side: prepare(side, trees[side], proof, os.path.join(work, side))
             for side in ("gold", "gate")}
     for side in ("gold", "gate"):
-        if jobs[side].wait() != 0:
+        if jobs[side] is None or jobs[side].wait() != 0:
             print(f"{mutant_id}: the {side} copy does not build, see {work}/{side}.log")
             return 1
     # A mutant whose change drives nothing leaves the cleaned copies identical
