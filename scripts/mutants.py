@@ -170,8 +170,16 @@ def draw(args):
     os.makedirs(os.path.dirname(source), exist_ok=True)
     with open(source, "wb") as handle:
         handle.write(random.Random(args.seed).randbytes(1 << 20))
+    shares = SHARES[args.block]
+    # A later draw for one unit and kind, such as a row replacing one whose
+    # line is gone, leaves every other share alone
+    if args.unit:
+        if args.unit not in shares:
+            raise SystemExit(f"no unit {args.unit} in the {args.block} block")
+        shares = {args.unit: (args.count if args.kind == "control" else 0,
+                              args.count if args.kind == "data" else 0)}
     picked = []
-    for unit, (controls, datas) in SHARES[args.block].items():
+    for unit, (controls, datas) in shares.items():
         for kind, count in (("control", controls), ("data", datas)):
             keys = [str(i) for i, row in enumerate(pool) if row[0] == unit and row[1] == kind]
             got = shuf(keys, count, source)
@@ -352,6 +360,9 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", type=int, default=20261220)
     draw_parser.add_argument("--test", type=lambda text: dict(item.split("=") for item in text.split(",")), default={})
+    draw_parser.add_argument("--unit", help="draw only for this unit, with --kind and --count")
+    draw_parser.add_argument("--kind", choices=("control", "data"), default="data")
+    draw_parser.add_argument("--count", type=int, default=1)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="+", required=True)
     run_parser.add_argument("--ids", nargs="*")
