@@ -28,9 +28,9 @@ import mutants  # noqa: E402
 ROOT = mutants.ROOT
 RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
 # A unit whose proof needs its reset as the top delivers it (held for two
-# clock edges or more) is proved inside this module, with the top's reset
-# synchronizer in front of its rst_n and the unit's flip-flops under u_unit
-WRAPPER = "bz_proof_reset_wrapper"
+# clock edges or more), or units proved together, are proved inside this
+# generated module
+WRAPPER = "bz_proof_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
 # relation they keep. In the relation, G(NAME) is a flip-flop of the original
@@ -154,6 +154,42 @@ PROOFS = {
                     "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
                     "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
     },
+    "P24": {
+        "top": "bz_pc_sym",
+        "lists": ["rtl/precoder.f"],
+        "units": ["bz_pc_sym", "bz_pc_ant"],
+        "hidden": ["sym_u_block"],
+        "within": "rtl/pc/bz_pc_top.v",
+        # The bare flip-flops of the state and of the beat valids are named
+        # after the logic they feed, and synthesis keeps the output FIFO's
+        # input fields of the last control stage apart (fifo_in_data)
+        "free": ["u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B"] +
+                [f"u_bz_pc_sym.u_cq.mem_q[{entry}]" for entry in range(4)] +
+                ["u_bz_pc_ant.ant_rec_blk_q"] +
+                [f"u_bz_pc_ant.ant_bc_q[{stage}]" for stage in range(10)] +
+                ["u_bz_pc_ant.u_out_ctl.fifo_in_data"],
+        # The block index differs only until the first accepted block, and
+        # only in what a release marker carries: SYM_DATA (3) and SYM_PAD (4)
+        # are entered through an accept, which loads the index. A control
+        # FIFO entry differs only in its block field and has its release bit
+        # (22) set. The antennas unit's record differs only while it holds a
+        # marker or nothing, and a control stage only without a beat
+        # (ant_bv_q, bit per stage), so the output FIFO takes equal words.
+        "relation": " && ".join(
+            ["(G(u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B) == M(u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B) || "
+             "(G(u_bz_pc_sym.sym_state_d_$sdff_D_Q) != 3'd3 && G(u_bz_pc_sym.sym_state_d_$sdff_D_Q) != 3'd4))"] +
+            [f"((G(u_bz_pc_sym.u_cq.mem_q[{entry}]) ^ M(u_bz_pc_sym.u_cq.mem_q[{entry}])) & ~23'h078000) == 23'd0 && "
+             f"(G(u_bz_pc_sym.u_cq.mem_q[{entry}]) == M(u_bz_pc_sym.u_cq.mem_q[{entry}]) || "
+             f"G(u_bz_pc_sym.u_cq.mem_q[{entry}])[22])" for entry in range(4)] +
+            ["(G(u_bz_pc_ant.ant_rec_blk_q) == M(u_bz_pc_ant.ant_rec_blk_q) || "
+             "G(u_bz_pc_ant.ant_rec_rel_q_$mux_Y_B) || !G(u_bz_pc_ant.ant_rec_valid_q_$mux_Y_B))"] +
+            [f"((G(u_bz_pc_ant.ant_bc_q[{stage}]) ^ M(u_bz_pc_ant.ant_bc_q[{stage}])) & ~18'h00f00) == 18'd0 && "
+             f"(G(u_bz_pc_ant.ant_bc_q[{stage}]) == M(u_bz_pc_ant.ant_bc_q[{stage}]) || "
+             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)] +
+            ["((G(u_bz_pc_ant.u_out_ctl.fifo_in_data) ^ M(u_bz_pc_ant.u_out_ctl.fifo_in_data)) & ~10'h00f) == 10'd0 && "
+             "(G(u_bz_pc_ant.u_out_ctl.fifo_in_data) == M(u_bz_pc_ant.u_out_ctl.fifo_in_data) || "
+             "!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[9])"]),
+    },
     "M19": {
         "top": "bz_solver",
         "lists": ["rtl/common/files.f", "rtl/solver/files.f"],
@@ -188,37 +224,81 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else "\\" + name + " "
 
 
-def wrap_reset(tree, reads, unit, out):
-    # The unit's ports, from a first pass over its own sources
-    script = "\n".join(reads + [f"hierarchy -top {unit}", "proc", f"write_json {out}.ports.json"])
-    with open(out + ".ports.ys", "w") as handle:
+def unit_ports(tree, reads, unit, out):
+    # A unit's ports, from a pass over its own sources
+    script = "\n".join(reads + [f"hierarchy -top {unit}", "proc", f"write_json {out}.json"])
+    with open(out + ".ys", "w") as handle:
         handle.write(script + "\n")
-    with open(out + ".ports.log", "w") as log:
-        if subprocess.run(["yosys", "-q", "-s", out + ".ports.ys"], cwd=tree, stdout=log,
+    with open(out + ".log", "w") as log:
+        if subprocess.run(["yosys", "-q", "-s", out + ".ys"], cwd=tree, stdout=log,
                           stderr=subprocess.STDOUT).returncode != 0:
             return None
-    with open(out + ".ports.json") as handle:
+    with open(out + ".json") as handle:
         ports = json.load(handle)["modules"][unit]["ports"]
-    lines = ["module " + WRAPPER + " (", ",\n".join("    " + name for name in ports), ");"]
-    for name, info in ports.items():
-        lines.append(f"  {info['direction']} wire [{len(info['bits']) - 1}:0] {name};")
-    lines += [
-        "  wire unit_rst_n;",
-        "  bz_rst_sync u_rst_sync (",
-        "      .clk       (clk),",
-        "      .rst_n     (rst_n),",
-        "      .rst_sync_n(unit_rst_n)",
-        "  );",
-        f"  {unit} u_unit (",
-        ",\n".join(f"      .{name}({'unit_rst_n' if name == 'rst_n' else name})" for name in ports),
-        "  );",
-        "endmodule",
-    ]
-    path = os.path.join(tree, "proof_wrapper.v")
-    with open(path, "w") as handle:
+    return {name: (info["direction"], len(info["bits"])) for name, info in ports.items()}
+
+
+def hidden_ok(proof):
+    # A net left out of the compared outputs must join exactly the two units
+    # of the proof in the top: its declaration and two port connections
+    if not proof.get("hidden"):
+        return True
+    with open(os.path.join(ROOT, proof["within"])) as handle:
+        text = re.sub(r"//.*", "", handle.read())
+    for net in proof.get("hidden", []):
+        if len(re.findall(r"(?<![.\w])" + re.escape(net) + r"\b", text)) != 3 or \
+                len(re.findall(r"\(\s*" + re.escape(net) + r"\s*\)", text)) != 2:
+            print(f"{net} is not a net between two units alone in {proof['within']}")
+            return False
+    return True
+
+
+def make_wrapper(tree, reads, proof, out):
+    # One unit behind the top's reset synchronizer (instance u_unit), or
+    # several units joined by port name as in the top (instances u_NAME).
+    # A net one unit drives and another reads stays an output, and so is
+    # compared, unless it is listed as hidden.
+    units = proof.get("units", [proof["top"]])
+    ports = {}
+    for unit in units:
+        found = unit_ports(tree, reads, unit, f"{out}.{unit}.ports")
+        if found is None:
+            return None
+        ports[unit] = found
+    driven = {name: width for unit in units for name, (way, width) in ports[unit].items() if way == "output"}
+    read = {name: width for unit in units for name, (way, width) in ports[unit].items() if way == "input"}
+    outer = []
+    for name, width in list(driven.items()) + list(read.items()):
+        way = "output" if name in driven else "input"
+        if name in proof.get("hidden", []) or any(name == n for n, _, _ in outer):
+            continue
+        outer.append((name, way, width))
+    inside = {name: width for name, width in driven.items()}
+    lines = ["module " + WRAPPER + " (", ",\n".join("    " + name for name, _, _ in outer), ");"]
+    lines += [f"  {way} wire [{width - 1}:0] {name};" for name, way, width in outer]
+    lines += [f"  wire [{width - 1}:0] {name};" for name, width in inside.items()
+              if name in proof.get("hidden", [])]
+    reset = "rst_n"
+    if proof.get("reset_sync"):
+        reset = "unit_rst_n"
+        lines += [
+            "  wire unit_rst_n;",
+            "  bz_rst_sync u_rst_sync (",
+            "      .clk       (clk),",
+            "      .rst_n     (rst_n),",
+            "      .rst_sync_n(unit_rst_n)",
+            "  );",
+        ]
+    for unit in units:
+        instance = "u_unit" if len(units) == 1 else "u_" + unit
+        lines.append(f"  {unit} {instance} (")
+        lines.append(",\n".join(f"      .{name}({reset if name == 'rst_n' else name})" for name in ports[unit]))
+        lines.append("  );")
+    lines.append("endmodule")
+    with open(os.path.join(tree, "proof_wrapper.v"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     more = ["read_verilog -sv proof_wrapper.v"]
-    if not any(read.endswith(" rtl/common/bz_rst_sync.v") for read in reads):
+    if proof.get("reset_sync") and not any(read.endswith(" rtl/common/bz_rst_sync.v") for read in reads):
         more.insert(0, "read_verilog -sv rtl/common/bz_rst_sync.v")
     return more
 
@@ -242,8 +322,8 @@ def prepare(side, tree, proof, out):
             lib = "-lib " if path in RAMS else ""
             reads.append(f"read_verilog -sv {lib}{flags} {path}")
     top = proof["top"]
-    if proof.get("reset_sync"):
-        wrapper = wrap_reset(tree, reads, top, out)
+    if proof.get("reset_sync") or proof.get("units"):
+        wrapper = make_wrapper(tree, reads, proof, out)
         if wrapper is None:
             return None
         reads += wrapper
@@ -302,6 +382,11 @@ def miter(proof, gold, gate):
     if gold != gate:
         raise SystemExit("the two copies differ in their ports")
     free = set(proof["free"])
+    # A name of the relation that is no flip-flop of the copies would be a
+    # free wire of the miter, so every name must be a state port
+    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"]):
+        if name + ".q" not in gold:
+            raise SystemExit(f"{name} in the relation is no flip-flop of {proof['top']}")
     shared = [n for n, (way, _) in sorted(gold.items())
               if way == "input" and n[:-2] not in free]
     split = [n for n, (way, _) in sorted(gold.items()) if way == "input" and n not in shared]
@@ -341,6 +426,8 @@ def prove(mutant_id, build, timeout):
         print(f"{mutant_id}: no proof set up")
         return 1
     proof = PROOFS[mutant_id]
+    if not hidden_ok(proof):
+        return 1
     work = os.path.join(ROOT, build, "equiv", mutant_id)
     if os.path.exists(work):
         shutil.rmtree(work)
