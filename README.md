@@ -83,7 +83,7 @@ make pnr-ctrl                                 # layout of one unit, checked from
 make pnr-table                                # table of the finished layouts
 make budget-check                             # time left for the wires between routed units
 make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
-make gl                                       # synthesized central netlist: smoke case and reset from X
+make gl                                       # synthesized central and estimator netlists: smoke case and reset from X
 ```
 
 ## Measured results
@@ -116,7 +116,9 @@ line rate ((N + CP) x 15.625 cycles a block, CP = N/8), an always-ready LLR sink
 checks every LLR against the model and judges each target itself. The
 figures below and those of the slot switches are of the RTL with the H^H read
 registered at both ports of the channel unit, which made every latency two
-cycles longer than in release 1.0.
+cycles longer than in release 1.0. They were measured again after the
+normalize path gained a stage for its rounding add (commit 3df9d55), and none
+of them changed.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
@@ -133,8 +135,11 @@ transforms never waited for the LLR FIFO.
 `make measure-perf-dist` runs the distributed build at N = 256, four passes,
 50 blocks in back-to-back slots of 4, 5 and 14 blocks, with the radio units'
 z frames paced at the block period: no radio-unit backpressure, solver busy
-89.6 %, worst latency 11,358 cycles from a block's last z beat (target
-12,000), every LLR as the model.
+89.6 %, worst latency 11,359 cycles from a block's last z beat (target
+12,000), every LLR as the model. The normalize path's extra stage (commit
+3df9d55) made the distributed latency one cycle longer. The runs with burst
+and spread z frames gave worst latencies of 11,358 and 11,356 cycles before
+it, and 11,359 and 11,357 after it.
 
 The slot-switch cases of `make test-top` run at line rate with blocks in
 flight and check input backpressure and latency:
@@ -170,7 +175,7 @@ the scalars of the next pass, against a budget of 10.
 
 | Target | Result |
 |---|---|
-| `make coverage` | Verilator line points 656 of 657 (99.8 %) and branch points 1,050 of 1,054 (99.6 %) over both builds' 54 runs, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
+| `make coverage` | Verilator line points 661 of 662 (99.8 %) and branch points 1,054 of 1,058 (99.6 %) over both builds' 54 runs at commit 6663dd7, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
 | `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
 | `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
@@ -194,6 +199,11 @@ These figures are of the RTL at commit e3edafb, before the H^H read was
 registered at the channel unit's ports. `make synth-unit` gave every unit a
 positive data-pin setup slack on the release RTL (ctrl +185.7 ps, chan +82.3,
 mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
+
+`make synth` was run again at commit 3df9d55, with the H^H read registered
+and the normalize path's rounding add split over two stages. It gave
+1,407,719 cells, 266,261 registers and 556,224 um2, and a worst data-pin setup
+slack of +110.9 ps with no failing endpoint of 287,733.
 
 ### Layout, equivalence and gate level (RTL, outside CI)
 
@@ -255,7 +265,19 @@ have no layout, and the channel unit's 22, cannot be timed.
 PDK's cell models. Started from X, it leaves reset with every TVALID and
 TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
 the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
-of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins).
+of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins),
+and both pass again on the netlist of commit 3df9d55 (1,407,719 cells), where
+the smoke case took about three minutes of CPU time and 2.6 GB.
+
+`make gl` runs the estimator's netlist in the same way. `make synth-estimator`
+builds it as `make synth` builds the central one, and on commit f364c16 it
+gave the figures of `make synth-unit SYN_UNIT=bz_ce_top` (510,440 cells,
++100.9 ps at data pins). Started from X, the netlist leaves reset with
+s_pil_tready, m_chn_tvalid, PREADY, PSLVERR and the interrupt known for 400
+cycles (`gl-ce-reset`), and it passes the estimator testbench's `smoke` case,
+one slot at N = 64 whose 4,096 channel beats and status entry match the model
+(`gl-ce-smoke`). The smoke case runs 10,863 cycles in about one minute of CPU
+time and 1 GB of memory, and the reset run in about 11 seconds.
 
 
 ## Channel estimator
@@ -319,6 +341,7 @@ make coverage-ce formal-ce mutants-estimator
 make measure-ce-accuracy    # model against its double-precision twin
 make measure-ce-perf        # line-rate runs of the RTL
 make synth-unit SYN_UNIT=bz_ce_top
+make synth-estimator        # the estimator's netlist for make gl
 ```
 
 ### Measured results
