@@ -13,6 +13,12 @@
 # sound because both copies must also drive the same RAM inputs. Where the
 # mutated logic drives no output and no next state, the two copies are equal
 # once unread logic is removed, and that alone is the proof.
+#
+# A relation may also bound the shared state with an invariant that holds
+# from the first cycle with the reset input low, where every run starts. A
+# unit that relies on the top's reset synchronizer is proved behind a copy of
+# it, and a fault that leaves one unit only to be dropped by the next is
+# proved over both units, joined by port name as the top joins them.
 
 import argparse
 import json
