@@ -40,7 +40,11 @@ WRAPPER = "bz_proof_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
 # relation they keep. In the relation, G(NAME) is a flip-flop of the original
-# and M(NAME) its twin in the mutant. The relation must hold for equal states.
+# and M(NAME) its twin in the mutant. The relation must hold for equal states
+# that keep its invariant part, if it has one. With reset_sync the unit sits
+# behind the top's reset synchronizer. With units, several units are joined
+# by port name, and a net in hidden is left out of the compared outputs,
+# which the top (within) must allow by joining those two units alone.
 # The bare flip-flop of a register with an asynchronous reset gets a derived
 # name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
 # register's own name. Look it up in the gold netlist of the proof.
