@@ -450,8 +450,7 @@ the address of its RAM macros, whose hold time is 50 ps, with the common
 25 ps repair margin, so that unit is repaired with 45 ps, as bz_ce_idft is.
 bz_ce_ctrl and bz_ce_in miss setup only on paths through the unit from port
 to port (see the known issues). bz_ce_idft and bz_ce_dft were not laid out
-again with these constraints. The estimator's synthesized netlist has not
-been run at gate level. The sign-off figures of bz_ce_ctrl and bz_ce_noise
+again with these constraints. The sign-off figures of bz_ce_ctrl and bz_ce_noise
 were taken again by `make pnr-signoff-UNIT` once the port clock was aligned
 on the routed tree.
 
@@ -471,7 +470,7 @@ on the routed tree.
 | Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 94 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 82 touch units that were not laid out with these constraints. |
 | chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The 45 ps hold margin that the estimator's RAM units take would likely close it, but a second layout did not fit in the time. |
 | Units not laid out with these constraints | mf, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. `make pnr-xform` lays out the transform engine whole, with its input buffer and output registers, and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
-| Estimator laid out by units only | The estimator's units were not laid out together, and its synthesized netlist has not been run at gate level (no smoke case and no reset from X). |
+| Estimator laid out by units only | The estimator's units were not laid out together, so the wiring between them is timed only by `make budget-check` from the units' port reports. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
