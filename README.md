@@ -7,7 +7,11 @@ close in the time domain through a streaming IDFT and DFT. Soft bits leave for
 every user at 30.72 Msps per antenna on one 480 MHz clock.
 
 This is release 1.0. The ID register reads 0x425A0100 (major version 1,
-minor version 0).
+minor version 0). Two companion blocks share the repository and the common
+RTL, each with its own top, file list, documents, model and tests: a
+64-antenna uplink channel estimator (`bz_ce_top`, see Channel estimator
+below) and a downlink regularized zero-forcing precoder with per-antenna
+power limits (`bz_pc_top`, see Downlink precoder).
 
 ```
  s_ant 256b --> [bz_mf: ingress, matched filter] --z--> [bz_seq: z x4, xbar x2, sbar x3, contexts x4]
@@ -59,12 +63,12 @@ reset), `design.rst` (number formats and arithmetic), `microarchitecture.rst`
 ## Running
 
 ```
-make lint       # Verilator -Wall and slang on each build
-make test       # model tests, unit testbenches, central and distributed top-level tests
+make lint       # Verilator -Wall and slang on each build and each companion block
+make test       # model tests, unit testbenches, top-level and chained tests of every block
 make elab       # synthesis reader: no latch, loop, undriven or multiply driven net
-make formal     # SymbiYosys proofs of the queue, FIFOs, buffer ownership and combiner progress
-make coverage   # line and branch coverage of the RTL and the test plan's cover points
-make mutants    # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
+make formal     # SymbiYosys proofs of queues, FIFOs, ownership, one-port banks and progress
+make coverage   # line and branch coverage of the RTL and the test plans' cover points
+make mutants    # each block's 30 deliberate test bugs (dv/mutants/*.tsv), each on a copy
 ```
 
 `.ci/run` installs what these need (Python packages in a virtual environment
@@ -453,6 +457,152 @@ to port (see the known issues). bz_ce_idft and bz_ce_dft were not laid out
 again with these constraints. The sign-off figures of bz_ce_ctrl and bz_ce_noise
 were taken again by `make pnr-signoff-UNIT` once the port clock was aligned
 on the routed tree.
+
+## Downlink precoder
+
+The downlink precoder is the second companion block, with its own top
+(`bz_pc_top`), file list (`rtl/precoder.f`), registers, queue and interrupt.
+It takes a slot's channel estimates for 64 antennas and 8 users, forms the
+regularized zero-forcing precoder `A = (conj(H)^H conj(H) + alpha I)^-1` of
+every subcarrier, scales all antennas by one factor beta so that none exceeds
+its own power limit, and maps each block's user symbols onto the 64 antennas
+as `x = beta conj(H) A s`. Its channel input has exactly the detector's
+channel-stream format, so the estimator's `m_chn` feeds it directly. It
+reuses the RAM wrappers, FIFO, reset synchronizer, product stages and the
+reciprocal of `rtl/common` and the detector's counter, and changes no
+detector or estimator RTL.
+
+```
+ s_chn 256b --> [bz_pc_load: tags, rows, Gram, C + alpha I] --> H planes 0/1 (8 banks each)
+                      | C word per subcarrier
+                [bz_pc_inv: 7 engines, LDL^H, inverse] --> A buffers 0/1
+                      | token per subcarrier               ^
+                [bz_pc_pow: |conj(h) A|^2, p_a, beta] <-----+-- H plane being prepared
+ s_sym 256b --> [bz_pc_sym: tags, u = beta 2^-e A s] --> [bz_pc_ant: x = conj(h) u, round] --> m_ant 256b
+ APB4 <--> [bz_pc_ctrl: registers, descriptor queue, limit tables, status FIFO, counters, irq]
+```
+
+### Features
+
+- N = 64, 128 or 256, user mask, alpha (UQ22.2, zero allowed) and 1 to 14
+  blocks, all per slot from a four-deep descriptor queue.
+- `C = conj(H)^H conj(H) + alpha I` summed exactly and kept in block floating
+  point with one exponent per subcarrier, from the active users alone. A
+  masked user takes the full-scale diagonal and a zero row, so it never sets
+  an exponent or counts as a clamped pivot.
+- The inverse by LDL^H without square roots (the detector's reciprocal),
+  the inverse of the unit triangle and `A = L^-H D^-1 L^-1`, with per-user
+  equilibration and a stated error bound, one subcarrier every 64 cycles from
+  seven engines that each run a fixed schedule.
+- Per-antenna power limits in a pending and a committed table of 64 entries.
+  A commit applies from the next beta step, so a derating never tears
+  across slots.
+- beta from the exact power of every antenna over the slot
+  (`|conj(h[a]) A|^2`, 64 products an antenna a cycle, 64 accumulators across
+  exponents), the limiting antenna by cross-multiplication, the inverse
+  square root by table and one Newton step, rounded down and checked by
+  multiplication against every antenna, so `beta^2 S_ref p_a <= P_a` holds
+  exactly.
+- 16-bit I/Q output, rounded and saturated, with every 18-bit product in its
+  own stage.
+- Two plane pairs owned by one slot each, released only when no unit holds
+  work of the slot. The detector's tag rules on the channel stream, and tag,
+  block-index and length rules on the symbol stream. Erased slots and blocks
+  leave as all-zero packets with an erased flag, so the radio's block timing
+  holds.
+
+The specification is in `doc/pc_interface.rst` (ports, streams, registers,
+reset, performance), `doc/pc_design.rst` (formats and arithmetic),
+`doc/pc_microarchitecture.rst` (units and their handshakes),
+`doc/pc_inverse.rst` (the inverse engines) and `doc/pc_test_plan.rst`.
+Software sees the block through `sw/bz_pc_regs.h`.
+
+### Running
+
+The precoder's checks are part of the CI targets above. Its own targets:
+
+```
+make test-pc-model          # model tests (pytest), the inverse against scipy.linalg, the exact power bound
+make test-pc-inv            # inverse unit testbench, 1,300 subcarriers against the model and the error bound
+make test-pc-load test-pc-pow test-pc-sym   # unit testbenches of the other units
+make test-pc-top            # top-level runs against the model, from random initial state
+make test-pc-chain          # the estimator into the precoder, every beat against both models
+make coverage-pc formal-pc mutants-precoder
+make measure-pc-accuracy    # model against its double-precision twin
+make measure-pc-perf        # line-rate runs of the RTL
+make synth-unit SYN_UNIT=bz_pc_top
+```
+
+### Measured results
+
+Accuracy and power (model, `make measure-pc-accuracy`): the bit-accurate model
+against its double-precision twin with the same alpha, N = 64, 128 and 256,
+SNR 0, 10, 20 and 30 dB, power spreads of 0 and 20 dB, and mask 0x7F with
+users 4 to 6 20 dB down at every SNR and N: 36 points of 200 blocks (20 slots
+of 10 blocks, each slot with its own channel with paths within N/8). The SINR
+of every user is taken at the receivers with the double channel, the block's
+16-bit output and the point's noise. All 36 points pass.
+
+| Target | Limit | Worst over the grid |
+|---|---|---|
+| Per-user SINR, model against the twin | 0.15 dB | 0.0145 dB |
+| `beta^2 S_ref p_a <= P_a` for every antenna and slot | exact | exact on all 720 slots |
+| Limiting antenna's power against its limit | 98 % or more | 99.979 % |
+| Mean output power of every antenna over a point, from the 16-bit output | limit + 2 % | 65.4 % of the limit |
+
+The mean power of an antenna over a point stays far below its limit because
+each slot has its own channel and limiting antenna. The measured power of
+each slot's limiting antenna scatters with the random symbols between 98.8
+and 101.7 % of its limit around the exact 99.98 %, and is reported but not
+judged. The model tests (`make test-pc-model`) also check the exact bound on
+many random slots and the inverse against `scipy.linalg`, and the inverse
+stays within 0.61 of the error bound of the design specification on every
+channel tried.
+
+Line rate (RTL, `make measure-pc-perf`): 50 blocks in back-to-back slots of
+six blocks at one N, symbols paced at one block every `(N + N/8) x 15.625`
+cycles, channel source always valid, ready sink, every beat, status entry
+and counter against the model.
+
+| N | Symbol backpressure | beta after the slot's last channel beat | Last antenna beat after the block's last symbol beat |
+|---|---|---|---|
+| 64 | 0 | 867 cycles at most | 40 cycles |
+| 128 | 0 | 867 cycles at most | 40 cycles |
+| 256 | 0 | 867 cycles at most | 40 cycles |
+| Limit | 0 | 1,500 | 150 |
+
+The run with N growing and shrinking between slots (`perf/n_change`) loses
+nothing, and every slot switch stays within the interface's stated gap:
+64 to 256 waited 10,378 cycles (bound 11,128), 128 to 256 3,101 (bound
+4,378), 64 to 128 2,186 (bound 2,936), and every switch that the interface
+allows to be gapless waited 0 cycles.
+
+Bit-exact agreement (RTL): `make test-pc-top` runs 28 cases (40 runs) from a
+random initial state with every unit checker bound, among them every N,
+masks changing between back-to-back slots, alpha = 0, a user 20 dB down,
+limits with one antenna binding and two antennas one code apart, the whole
+limit table committed while slots run with commits in the cycle before, the
+first cycle and the middle of a beta step, every channel and symbol framing
+error, a slot ended early with the sink held, the sink held through a block
+while the next channel arrives, N changing, a full queue and refused
+descriptors, status FIFO overflow, tags wrapping, output saturation and a
+reset in mid-slot. Every antenna beat, status entry and counter matched the
+model, and every loaded slot's beta met the exact bound on the model's
+accumulators. `make test-pc-chain` runs three chained cases (N and masks
+changing, two pilot slots erased by the estimator, alpha set by firmware
+from the estimator's noise estimate), and every beat matched the two models
+chained. The inverse unit testbench (`make test-pc-inv`) matched the model on
+1,300 subcarriers and held the error bound at 0.658 of it at worst.
+
+Closure (RTL):
+
+| Target | Result |
+|---|---|
+| `make coverage-pc` | Verilator line points 795 of 797 (99.7 %) and branch points 620 of 628 (98.7 %) over the 40 runs of `make test-pc-top`, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
+| `make formal-pc` | FORMAL_PC_LINE |
+| `make mutants-precoder` | MUTANTS_PC_LINE |
+
+SYNTH_LAYOUT_PLACEHOLDER
 
 ## Known issues
 
