@@ -23,6 +23,7 @@ module bz_pc_formal_load_chk (
     input logic pow_h_req,
     input logic pow_h_pair,
     input logic ld_h_gnt,
+    input logic [1:0] hram_pow_rd,
     input logic ant_h_req,
     input logic ant_h_pair,
     input logic ld_in_data,
@@ -147,11 +148,20 @@ module bz_pc_formal_load_chk (
     a_p_prep_idle :
     assert property (@(posedge clk) disable iff (!rst_n) pow_prep_done[gp] |-> work[gp] == '0);
 
-    // H plane banks: one access per cycle, the loader writing an owned pair
+    // H plane banks: one access per cycle, the loader writing an owned pair,
+    // and the power unit reading with its request and the grant, never in a
+    // cycle with a row write
     a_b_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
         $onehot0({ld_row_done && ld_cur_pair == gp, ant_h_req && ant_h_pair == gp,
-                  ld_h_gnt && pow_h_pair == gp}));
+                  hram_pow_rd[gp]}));
+
+    a_b_pow_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hram_pow_rd[gp] |-> pow_h_req && ld_h_gnt && pow_h_pair == gp);
+
+    a_b_pow_wr :
+    assert property (@(posedge clk) disable iff (!rst_n) hram_pow_rd[gp] |-> !ld_row_done);
 
     a_b_wr_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,9 +194,6 @@ module bz_pc_formal_load_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_in_data |-> g_prep[ld_slot_pair_q] && !g_closed[ld_slot_pair_q] &&
       g_tag[ld_slot_pair_q] == ld_slot_tag_q);
-
-  a_b_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_h_gnt |-> pow_h_req);
 
 endmodule
 
@@ -342,6 +349,9 @@ module bz_pc_formal_ant_chk (
 
 endmodule
 
-bind bz_pc_load bz_pc_formal_load_chk u_formal_load_chk (.*);
+bind bz_pc_load bz_pc_formal_load_chk u_formal_load_chk (
+    .*,
+    .hram_pow_rd({u_hram.g_plane[1].plane_pow, u_hram.g_plane[0].plane_pow})
+);
 
 bind bz_pc_ant bz_pc_formal_ant_chk u_formal_ant_chk (.*);

@@ -11,7 +11,10 @@ module bz_pc_inv_props_chk (
     input logic [17:0] inv_tok,
     input logic pow_a_req,
     input logic pow_a_pair,
+    input logic [7:0] pow_a_addr,
     input logic inv_a_gnt,
+    input logic [1:0] abuf_pow_rd,
+    input logic [15:0] ram_addr,
     input logic sym_a_req,
     input logic sym_a_pair,
     input logic wr_valid_q,
@@ -68,14 +71,22 @@ module bz_pc_inv_props_chk (
       (!inv_tok_valid || !$isunknown(inv_tok)));
 
   // Neighbour rules the proof assumes: no token of a pair after its slot's
-  // closing token until that token has left, and symbol reads of a pair with
-  // nothing in the inverse
+  // closing token until that token has left, symbol reads of a pair with
+  // nothing in the inverse, and a power read request held until its grant
   a_a_after_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_c_valid && !c_skip |-> !closing[c_pair]);
 
   a_a_sym_rule :
   assert property (@(posedge clk) disable iff (!rst_n) sym_a_req |-> work[sym_a_pair] == '0);
+
+  a_a_pow_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pow_a_req && !inv_a_gnt |=> pow_a_req && $stable({pow_a_pair, pow_a_addr}));
+
+  // The grant comes in the cycle after the power read, the request still held
+  a_a_gnt_read :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_a_gnt == $past(abuf_pow_rd != '0));
 
   a_a_gnt_req :
   assert property (@(posedge clk) disable iff (!rst_n) inv_a_gnt |-> pow_a_req);
@@ -85,7 +96,12 @@ module bz_pc_inv_props_chk (
     a_a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n)
         $onehot0({wr_valid_q && wr_pair_q == gp, sym_a_req && sym_a_pair == gp,
-                  inv_a_gnt && pow_a_pair == gp}));
+                  abuf_pow_rd[gp]}));
+
+    // A power read serves the request held, at its pair and subcarrier
+    a_a_pow_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abuf_pow_rd[gp] |-> pow_a_req && pow_a_pair == gp && ram_addr[8*gp+:8] == pow_a_addr);
 
     a_a_wr_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,4 +115,7 @@ module bz_pc_inv_props_chk (
 
 endmodule
 
-bind bz_pc_inv bz_pc_inv_props_chk u_bz_pc_inv_props_chk (.*);
+bind bz_pc_inv bz_pc_inv_props_chk u_bz_pc_inv_props_chk (
+    .*,
+    .abuf_pow_rd({g_abuf[1].pow_here, g_abuf[0].pow_here})
+);

@@ -91,6 +91,31 @@ module bz_pc_inv_fv (
     end
   end
 
+  // Power unit rule: a read request is held, with its pair and subcarrier,
+  // until the grant
+  logic pow_wait_q;
+  logic pow_pair_q;
+  logic [PC_AADDR_W-1:0] pow_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_wait_q <= 1'b0;
+    end else begin
+      pow_wait_q <= pow_a_req && !inv_a_gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pow_pair_q <= pow_a_pair;
+    pow_addr_q <= pow_a_addr;
+  end
+
+  always_comb begin
+    if (rst_n && pow_wait_q) begin
+      assume (pow_a_req && pow_a_pair == pow_pair_q && pow_a_addr == pow_addr_q);
+    end
+  end
+
   // Loader rules: an offer is held until taken, and once a slot's closing
   // token is taken no token of its pair follows until that token has left
   // for the power unit, because the pair is allocated again only after the
@@ -123,21 +148,35 @@ module bz_pc_inv_fv (
     end
   end
 
-  // A buffer ports of each pair
+  // A buffer ports of each pair. The power unit's read is the inverse's own,
+  // of the request it holds.
   wire [1:0] wr_here;
   wire [1:0] sym_here;
   wire [1:0] pow_here;
+  logic pow_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_read_q <= 1'b0;
+    end else begin
+      pow_read_q <= pow_here != '0;
+    end
+  end
 
   for (genvar gp = 0; gp < PC_NPAIR; gp++) begin : g_abuf
     assign wr_here[gp] = dut.wr_valid_q && dut.wr_pair_q == gp;
     assign sym_here[gp] = sym_a_req && sym_a_pair == gp;
-    assign pow_here[gp] = inv_a_gnt && pow_a_pair == gp;
+    assign pow_here[gp] = dut.g_abuf[gp].pow_here;
 
     always_comb begin
       if (rst_n) begin
         // One access per cycle, and a write only for a subcarrier held
         a_a_one_access: assert (2'(wr_here[gp]) + 2'(sym_here[gp]) + 2'(pow_here[gp]) <= 2'd1);
         a_a_wr_held: assert (!wr_here[gp] || work[gp] != 0);
+
+        // A power read serves the request held, at its pair and subcarrier
+        a_a_pow_read: assert (!pow_here[gp] || (pow_a_req && pow_a_pair == gp &&
+            dut.ram_addr[PC_AADDR_W*gp+:PC_AADDR_W] == pow_a_addr));
 
         // The closing token leaves last, with nothing else of its pair
         // behind it in the inverse
@@ -150,6 +189,8 @@ module bz_pc_inv_fv (
 
   always_comb begin
     if (rst_n) begin
+      // The grant comes in the cycle after the read, the request still held
+      a_a_gnt_read: assert (inv_a_gnt == pow_read_q);
       a_a_gnt_req: assert (!inv_a_gnt || pow_a_req);
     end
   end
@@ -226,12 +267,16 @@ module bz_pc_inv_fv (
           dut.wr_ptr_q == eng_add(rel, n_written + 5'(dut.wr_valid_q)));
       if (dut.wr_valid_q) begin
         h_write_eng: assert (dut.wr_eng_q == eng_add(rel, n_written) &&
-            dut.wr_pair_q == dut.eng_pair_q[dut.wr_eng_q]);
+            dut.wr_pair_q == dut.eng_pair[dut.wr_eng_q]);
       end
       h_work0: assert (work[0] == q_work[0] && closing[0] == (q_closing[0] != 0) &&
           q_closing[0] <= 2'd1);
       h_work1: assert (work[1] == q_work[1] && closing[1] == (q_closing[1] != 0) &&
           q_closing[1] <= 2'd1);
+
+      // A request is held from its take to its grant
+      h_pow_pend: assert (!(dut.pow_pend_q && dut.pow_gnt_q) && (!dut.pow_pend_q ||
+          (pow_a_req && pow_a_pair == dut.pow_pend_pair_q && pow_a_addr == dut.pow_pend_addr_q)));
     end
   end
 
@@ -252,7 +297,7 @@ module bz_pc_inv_fv (
 
     always_comb begin
       if (rst_n && q_aword[gi]) begin
-        h_q_engine: assert (dut.eng_pair_q[eng_add(rel, a_before[gi])] ==
+        h_q_engine: assert (dut.eng_pair[eng_add(rel, a_before[gi])] ==
             q_tok[gi][PC_TOK_PAIR_BIT]);
       end
       // Nothing of a pair follows its closing token

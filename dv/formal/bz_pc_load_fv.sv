@@ -100,6 +100,32 @@ module bz_pc_load_fv (
     if (!started) assume (!rst_n);
   end
 
+  // Channel source: a beat offered and not taken is held, its tag and TLAST
+  // with it, because the framer decides on a first beat a cycle after it
+  // looks at it
+  logic chn_wait_q;
+  logic [3:0] chn_tuser_q;
+  logic chn_tlast_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chn_wait_q <= 1'b0;
+    end else begin
+      chn_wait_q <= s_chn_tvalid && !s_chn_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chn_tuser_q <= s_chn_tuser;
+    chn_tlast_q <= s_chn_tlast;
+  end
+
+  always_comb begin
+    if (rst_n && chn_wait_q) begin
+      assume (s_chn_tvalid && s_chn_tuser == chn_tuser_q && s_chn_tlast == chn_tlast_q);
+    end
+  end
+
   // Descriptor queue: the head is held until taken and carries the next tag.
   // Every slot has N = 64, which keeps the beat counter short.
   logic [PC_TAG_W-1:0] take_tag_q;
@@ -247,6 +273,28 @@ module bz_pc_load_fv (
       tok_tag_q <= c_tag;
     end
   end
+
+`ifndef PC_FV_BANKS
+`ifndef PC_FV_NO_HELPERS
+  // Induction helpers of the framer's registered decision: a first beat let
+  // in was looked at a cycle before, what allowed it still holds, and the
+  // framer decides nothing in the cycle of a registered pop. The room for
+  // Gram words is left out, as no property needs it.
+  always_comb begin
+    if (rst_n && dut.ld_head_go_q) begin
+      h_head_go: assert (dut.ld_in_head && s_chn_tvalid && !dut.ld_desc_take_q &&
+          (dut.ld_tag_equal ? (ctl_desc_valid && dut.ld_free_any && dut.ld_tokq_in_ready &&
+           dut.ld_slotq_room) : dut.ld_tag_behind));
+`ifdef PC_FV_USE
+      h_head_go_ledger: assert (!dut.ld_tag_equal || dut.ld_ledger_room);
+`endif
+    end
+    if (rst_n) begin
+      h_fifo_levels: assert (dut.u_tokq.count_q <= 3'd4 && dut.u_slotq.count_q <= 4'd8);
+    end
+  end
+`endif
+`endif
 
 `ifdef PC_FV_USE
   for (genvar gp = 0; gp < PC_NPAIR; gp++) begin : g_use_pair
@@ -434,7 +482,7 @@ module bz_pc_load_fv (
       if (dut.ld_in_data && dut.ld_beat_q[5:0] != 6'd0) begin
         h_q_room: assert (q_count < 3'd4);
       end
-      h_take_tag: assert (take_tag_q == dut.ld_tag_q + dut.ld_in_data);
+      h_take_tag: assert (take_tag_q + dut.ld_desc_take_q == dut.ld_tag_q + dut.ld_in_data);
       if (dut.ld_in_data) begin
         h_slot_tag: assert (dut.ld_slot_tag_q == dut.ld_tag_q);
       end
@@ -468,13 +516,12 @@ module bz_pc_load_fv (
       if (rst_n) begin
         a_b_one_access: assert (2'(plane_wr[gp]) + 2'(plane_ant[gp]) + 2'(plane_pow[gp]) <= 2'd1);
         a_b_wr_owned: assert (!plane_wr[gp] || (prep_busy[gp] && use_busy[gp]));
-      end
-    end
-  end
 
-  always_comb begin
-    if (rst_n) begin
-      a_b_gnt_req: assert (!ld_h_gnt || pow_h_req);
+        // The power unit reads only with its request and the grant, and never
+        // in a cycle in which the loader writes a row into either plane
+        a_b_pow_read: assert (!plane_pow[gp] || (pow_h_req && ld_h_gnt && pow_h_pair == gp));
+        a_b_pow_wr: assert (!plane_pow[gp] || plane_wr == '0);
+      end
     end
   end
 `endif
