@@ -425,21 +425,21 @@ checks immediate assertions. ``make formal-pc`` runs the tasks below and
 fails when any of them ends in anything but PASS (600 s per task, 300 s for
 the control unit). Each task writes ``build/formal-pc/<file>@<task>.log`` and
 its working folder beside it. The times are wall-clock seconds from one
-``make -j2 formal-pc`` on the shared machine.
+``make -j3 formal-pc`` on the shared machine.
 
 ==================== ============ =================================== ======= =============
 Task                 Module       Engine                              Kind    Result as run
 ==================== ============ =================================== ======= =============
-bz_pc_ctrl@queue     bz_pc_ctrl   abc pdr                             full    proved, 57 s
-bz_pc_ctrl@status    bz_pc_ctrl   abc pdr                             full    proved, 29 s
-bz_pc_ctrl@limit     bz_pc_ctrl   abc pdr                             full    proved, 65 s
-bz_pc_load@use       bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 53 s
-bz_pc_load@tokens    bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 3 s
-bz_pc_load@banks     bz_pc_load,  abc pdr                             full    proved, 2 s
+bz_pc_ctrl@queue     bz_pc_ctrl   abc pdr                             full    proved, 85 s
+bz_pc_ctrl@status    bz_pc_ctrl   abc pdr                             full    proved, 31 s
+bz_pc_ctrl@limit     bz_pc_ctrl   abc pdr                             full    proved, 95 s
+bz_pc_load@use       bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 193 s
+bz_pc_load@tokens    bz_pc_load   smtbmc (Yices), k-induction 4       full    proved, 4 s
+bz_pc_load@banks     bz_pc_load,  abc pdr                             full    proved, 4 s
                      H planes
-bz_pc_inv@abuf       bz_pc_inv    smtbmc (Bitwuzla), k-induction 1    full    proved, 45 s
-bz_pc_ant@packets    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 13 s
-bz_pc_ant@headers    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 36 s
+bz_pc_inv@abuf       bz_pc_inv    smtbmc (Bitwuzla), k-induction 1    full    proved, 37 s
+bz_pc_ant@packets    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 23 s
+bz_pc_ant@headers    bz_pc_ant    smtbmc (Bitwuzla), k-induction 4    full    proved, 42 s
 ==================== ============ =================================== ======= =============
 
 Every task is a full proof, none is bounded. The loader's pair and token
@@ -461,8 +461,11 @@ words and the products are. An inverse engine keeps one rule of the real
 one, a done pulse for every start, and takes any number of cycles instead of
 about 410. The k-induction harnesses carry helper assertions (names that
 start with ``h_``). In the loader they tie the ledger of ended slots to the
-harness's record of the pairs and place every queued token by its tag, in
-the inverse they match each queued token with an A word to its engine, and
+harness's record of the pairs, place every queued token by its tag and state
+that a first beat let in by the framer's registered decision still meets
+what allowed it, in
+the inverse they match each queued token with an A word to its engine and
+tie the held power request to the port, and
 in the antennas unit they give every beat in the pipeline and the output
 FIFO its place in the packet. Helpers are proved like any other assertion
 and have no simulation copies.
@@ -503,14 +506,22 @@ clear; a first token has subcarrier 0
 No release of a pair's preparing part while the  bz_pc_load@tokens    ``a_p_prep_idle``, ``a_release_idle``
 loader holds a token of the pair
 One access per H plane bank and cycle: the       bz_pc_load@banks     ``a_b_one_access``, ``a_bank_wr_ant``,
-loader's row write, the antennas unit's read                          ``a_bank_wr_pow``, ``a_bank_ant_pow``
-and the power unit's granted read
+loader's row write, the antennas unit's read                          ``a_bank_ant_pow``
+and the power unit's read
+The power unit reads a plane only with its       bz_pc_load@banks     ``a_b_pow_read``, ``a_b_pow_wr``,
+request and the grant, the plane it asks for,                         ``a_bank_wr_pow``, ``a_gnt_resv``
+and never in a cycle with a row write into
+either plane (the grant may be high without a
+request)
 Rows are written only into a pair that is        bz_pc_load@banks     ``a_b_wr_owned``, ``a_wr_owned``
-owned by both parts, and a grant follows a                            ``a_b_gnt_req``, ``a_gnt_req``
-request
-One access per A buffer and cycle: the           bz_pc_inv@abuf       ``a_a_one_access``, ``a_a_gnt_req``
+owned by both parts
+One access per A buffer and cycle: the           bz_pc_inv@abuf       ``a_a_one_access``
 inverse's write, the symbols unit's read and
-the power unit's granted read
+the power unit's read
+A power read serves the request the inverse      bz_pc_inv@abuf       ``a_a_pow_read``, ``a_a_gnt_read``,
+holds, at its pair and subcarrier, and the                            ``a_a_gnt_req``, ``a_gnt_after_read``,
+grant comes in the cycle after the read, while                        ``a_gnt_read``
+the request is still held
 An A word is written only into a pair that has   bz_pc_inv@abuf       ``a_a_wr_held``
 a token inside the inverse
 A slot's closing token leaves the inverse with   bz_pc_inv@abuf       ``a_a_close_last``
@@ -544,6 +555,8 @@ Precoder neighbour rules
 Harness              Assumption                                                       Simulation copy
 ==================== ================================================================ ==========================
 every harness        Reset is asserted in the first cycle.
+bz_pc_load           The channel source holds a beat it offers, with its tag and      ``a_source_hold``
+                     TLAST, until the beat is taken.
 bz_pc_load           The queue head is held until taken, carries the next tag in      ``a_take_tag``
                      order and N = 64, and the level is 0 exactly when the queue is
                      empty.
@@ -561,6 +574,8 @@ bz_pc_inv            The loader holds its offer, and sends no token of a pair af
                      the slot's closing token until that token has left the inverse.  ``a_a_after_close``
 bz_pc_inv            The symbols unit reads only a pair with no token inside the      ``a_a_sym_rule``
                      inverse.
+bz_pc_inv            The power unit holds its read request, with its pair and         ``a_a_pow_hold``
+                     subcarrier, until the grant.
 bz_pc_ant            Every slot has N = 64. The symbols unit holds its offer, sends   ``a_o_rec_hold``,
                      the records of a block from subcarrier 0 to N - 1 with one tag   ``a_o_rec_k``,
                      and block index, and sends a release marker only between blocks. ``a_o_rec_block``,
@@ -572,12 +587,11 @@ top-level run also checks what the proofs rest on. The two rules on the
 loader's internal state are proved in the use and tokens tasks, which the
 banks task relies on. ``dv/checkers/bz_pc_formal_props_chk.sv`` is bound to
 ``bz_pc_load`` and ``bz_pc_ant``, and ``dv/checkers/bz_pc_inv_props_chk.sv`` to
-``bz_pc_inv``. Both are in ``dv/pc_tb/tb.f``. With both files in the list, 29 of the 30 runs of ``make test-pc-top``
-passed in the simulator, and none of the new assertions fired. The one
-failure, ``limits_commit@1``, is the testbench's placement of a limit commit
-against the beta step (the commit landed 134 cycles from the step's start,
-aimed at one cycle before it), which fails in the same way without the new
-checkers.
+``bz_pc_inv``. Both are in ``dv/pc_tb/tb.f``. With both files in the list,
+all 40 runs of ``make test-pc-top`` passed in the simulator and none of these
+assertions fired. The two ``limits_commit`` runs pass because the testbench
+places their limit commits against the beta step by rerunning the case (three
+runs each).
 
 The proofs leave out the datapath (Gram words, inverses, powers, beta and
 output samples, which the model comparison checks), the power unit and the
@@ -607,14 +621,19 @@ load@tokens     a skipped slot's token carries the previous tag      ``a_p_tok_o
 load@tokens     a skipped slot's token has first clear               ``a_p_tok_pair``
 load@tokens     an erased slot's abort token has last set            ``a_p_abort_tok``
 load@tokens     a skipped slot's token has last set                  ``a_p_skip_tok``
-load@banks      the power unit's grant ignores the write reservation ``a_b_one_access``
+load@use        the framer's registered decision ignores the free    ``a_p_alloc_free``
+                pair
+load@banks      the power unit reads in a reserved cycle             ``a_b_pow_read``
 load@banks      rows are written into the other pair                 ``a_b_wr_owned``
-load@banks      the power unit is granted without a request          ``a_b_gnt_req``
-inv@abuf        the power unit's grant ignores the A word write      ``a_a_one_access``
+load@banks      the power unit reads without a request               ``a_b_pow_read``
+load@banks      the grant is held back only for the plane written    ``a_b_pow_wr`` (full task)
+inv@abuf        the power unit's read ignores the A word write       ``a_a_one_access``, ``a_a_pow_read``
 inv@abuf        a token is offered before its A word is written      ``a_a_one_access``
 inv@abuf        the A word is written into the other pair            ``a_a_wr_held``
 inv@abuf        abort tokens are offered but never leave the queue   ``a_a_close_last``
-inv@abuf        the power unit is granted without a request          ``a_a_gnt_req``
+inv@abuf        the held request is not cleared by its read          ``a_a_pow_read``
+inv@abuf        the grant is raised in the cycle of the read         ``a_a_gnt_read``
+inv@abuf        the power read takes the symbols unit's address      ``a_a_pow_read``
 ant@packets     TLAST on the last beat of every subcarrier           ``a_o_tlast``
 ant@packets     seven beats per record                               ``a_o_owed``
 ant@packets     beats issued without output FIFO credit              ``a_o_no_overflow``
@@ -628,7 +647,13 @@ The fault runs are bounded model checks from reset (abc bmc3, 30 to 60
 cycles) with the helper assertions left out (``-D PC_FV_NO_HELPERS``), so the
 failure is on the property and comes with a trace from reset. A few were
 run with smtbmc instead, which names every assertion that fails at the
-first failing step. A marker may
+first failing step. The rows on the framer's decision and on the power
+unit's reads of the H planes and A buffers were run on the RTL after its
+port timing fixes (registered stream ready, H plane grant from the row
+reservation, registered A buffer request), with smtbmc at 12 cycles. The
+plane fault needs two pairs in preparation, beyond 12 cycles, and was shown
+by the full banks task. The other rows date from the RTL before those fixes.
+A marker may
 only come between blocks, and a block is 64 records, so the marker fault is
 beyond a short trace. It was shown by the full task, whose induction step
 fails on ``a_o_marker_wait``. Four properties have not been shown to fail
@@ -641,4 +666,20 @@ a scratch copy of the RTL and one top-level run each. With the release of a
 skipped slot no longer dropped, ``chn_tags@1`` fired ``a_p_skip_ignored``,
 ``a_p_use_ghost``, ``a_b_wr_owned`` and the neighbour rule ``a_b_ant_rule``.
 With TLAST left off the packets of erased slots, ``chn_erase@1`` fired
-``a_o_tlast``.
+``a_o_tlast``. The copies of the power unit's reads were checked on the RTL
+after its port timing fixes, with one ``mixed@1`` run a fault:
+
+============================================== ======================================
+Planted fault                                  Copies that fired
+============================================== ======================================
+the power unit reads an H plane in a reserved  ``a_b_one_access``, ``a_b_pow_read``,
+cycle                                          ``a_b_pow_wr``
+the H plane grant is held back only for the    ``a_b_pow_wr`` (with the run's error
+plane written                                  limit raised past the unit checker's)
+the A buffer grant is raised in the cycle of   ``a_a_gnt_read``
+the read
+the held A buffer request is not cleared by    ``a_a_pow_read``, ``a_a_gnt_req``
+its read
+the power unit's A buffer read ignores the     ``a_a_one_access``, ``a_a_pow_read``
+A word write
+============================================== ======================================
