@@ -10,6 +10,8 @@ dv/checkers/bz_pc_inv_eng_chk.sv
 dv/checkers/bz_pc_pow_chk.sv
 dv/checkers/bz_pc_sym_chk.sv
 dv/checkers/bz_pc_ant_chk.sv
+dv/checkers/bz_pc_inv_props_chk.sv
+dv/checkers/bz_pc_formal_props_chk.sv
 dv/checkers/bz_pc_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/pc_tb/bz_pc_tb_src.sv
