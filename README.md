@@ -599,7 +599,7 @@ Closure (RTL):
 | Target | Result |
 |---|---|
 | `make coverage-pc` | Verilator line points 795 of 797 (99.7 %) and branch points 620 of 628 (98.7 %) over the 40 runs of `make test-pc-top`, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
-| `make formal-pc` | FORMAL_PC_LINE |
+| `make formal-pc` | nine SymbiYosys tasks, all full proofs: the descriptor queue and status FIFO lose, duplicate and reorder nothing and every dropped entry is counted, the committed limit table never changes during a beta step, a plane pair is allocated only when free and released only by its own slot, tokens carry their pair in slot order, one access per one-port H plane bank and A buffer per cycle, and every record gives its eight output beats with TLAST on beat 8N - 1 and release markers behind the slot's last beat. The loader and antennas proofs run at N = 64 with the datapaths and RAMs as free stand-ins; every property also runs as concurrent SVA in every top-level run (doc/formal.rst) |
 | `make mutants-precoder` | MUTANTS_PC_LINE |
 
 SYNTH_LAYOUT_PLACEHOLDER
