@@ -13,6 +13,12 @@
 # sound because both copies must also drive the same RAM inputs. Where the
 # mutated logic drives no output and no next state, the two copies are equal
 # once unread logic is removed, and that alone is the proof.
+#
+# A relation may also bound the shared state with an invariant that holds
+# from the first cycle with the reset input low, where every run starts. A
+# unit that relies on the top's reset synchronizer is proved behind a copy of
+# it, and a fault that leaves one unit only to be dropped by the next is
+# proved over both units, joined by port name as the top joins them.
 
 import argparse
 import json
@@ -27,10 +33,18 @@ import mutants  # noqa: E402
 
 ROOT = mutants.ROOT
 RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
+# A unit whose proof needs its reset as the top delivers it (held for two
+# clock edges or more), or units proved together, are proved inside this
+# generated module
+WRAPPER = "bz_proof_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
 # relation they keep. In the relation, G(NAME) is a flip-flop of the original
-# and M(NAME) its twin in the mutant. The relation must hold for equal states.
+# and M(NAME) its twin in the mutant. The relation must hold for equal states
+# that keep its invariant part, if it has one. With reset_sync the unit sits
+# behind the top's reset synchronizer. With units, several units are joined
+# by port name, and a net in hidden is left out of the compared outputs,
+# which the top (within) must allow by joining those two units alone.
 # The bare flip-flop of a register with an asynchronous reset gets a derived
 # name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
 # register's own name. Look it up in the gold netlist of the proof.
@@ -95,6 +109,97 @@ PROOFS = {
         "relation": "G(dm_lam_left_big_s7) == M(dm_lam_left_big_s7) || "
                     "(G(dm_lam_left_amt_s7) == 10'd20 && G(dm_lam_left_big_s7) && !M(dm_lam_left_big_s7))",
     },
+    "P18": {
+        "top": "bz_pc_pow_beta",
+        "lists": ["rtl/precoder.f"],
+        "free": ["beta_wait_q_$mux_Y_B"],
+        # The wait flag is read in B_XP alone and cleared on the way there,
+        # when B_SCAN moves to B_MERGE
+        "relation": "G(beta_wait_q_$mux_Y_B) == M(beta_wait_q_$mux_Y_B) || "
+                    "G(beta_state_q_$mux_Y_B) == 3'd0 || G(beta_state_q_$mux_Y_B) == 3'd1",
+    },
+    "P25": {
+        "top": "bz_pc_sym_dp",
+        "lists": ["rtl/precoder.f"],
+        "free": ["dp_conj_s1", "dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2"],
+        # The two copies differ in a lane's conjugate flag only on the
+        # diagonal, whose A entry has a zero imaginary part. The flag then
+        # meets zero products ii and ir, and x + (0 ^ n) + n is x either way.
+        # The product registers take the names dp_ii and dp_ir of the sums'
+        # side, their other aliases drive nothing.
+        # The low and high halves of a negate flag are loaded together, so
+        # they agree from the first clock edge on.
+        "relation": " && ".join(
+            [f"(((G(dp_conj_s1) ^ M(dp_conj_s1)) & 8'd{1 << lane}) == 8'd0 || "
+             f"(G(g_prod[{lane}].u_cmul.u_ii.mul_a_q) == 0 && G(g_prod[{lane}].u_cmul.u_ir.mul_a_q) == 0))"
+             for lane in range(8)] +
+            [f"(((G({flag}) ^ M({flag})) & 8'd{1 << lane}) == 8'd0 || "
+             f"(G(dp_ii[{lane}]) == 0 && G(dp_ir[{lane}]) == 0))"
+             for flag in ("dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2")
+             for lane in range(8)] +
+            [f"{side}(dp_neg_{part}_lo_s2) == {side}(dp_neg_{part}_hi_s2)"
+             for side in ("G", "M") for part in ("re", "im")]),
+    },
+    "P12": {
+        "top": "bz_pc_inv_eng",
+        "lists": ["rtl/precoder.f"],
+        "reset_sync": True,
+        # The bare flip-flops of s2_valid and s3_valid are named after the
+        # stage they feed, and the synchronizer's after the input reset
+        "free": ["u_unit.s1_valid_$sdff_D_Q", "u_unit.s2_valid_$sdff_D_Q"],
+        # A reset step empties the issue word, so s1_post is POST_NONE after
+        # it, and s2_post after the second. The synchronizer holds reset for
+        # two steps or more, so the mutated s2_valid moves on into s3_valid
+        # only when s2_post is POST_NONE, and s3_valid then raises no s4_last.
+        # The synchronizer never holds 2'b10, and holds 2'b01 only after a
+        # reset step. That part holds from the first cycle with the reset
+        # input low, the start of every run.
+        "relation": "G(rst_n_$sdff_SRST_Q) != 2'b10 && "
+                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post) == 3'd0) && "
+                    "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
+                    "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
+                    "G(u_unit.s1_post) == 3'd0 && "
+                    "(G(u_unit.s2_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
+                    "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
+                    "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
+                    "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
+    },
+    "P24": {
+        "top": "bz_pc_sym",
+        "lists": ["rtl/precoder.f"],
+        "units": ["bz_pc_sym", "bz_pc_ant"],
+        "hidden": ["sym_u_block"],
+        "within": "rtl/pc/bz_pc_top.v",
+        # The bare flip-flops of the state and of the beat valids are named
+        # after the logic they feed, and synthesis keeps the output FIFO's
+        # input fields of the last control stage apart (fifo_in_data)
+        "free": ["u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B"] +
+                [f"u_bz_pc_sym.u_cq.mem_q[{entry}]" for entry in range(4)] +
+                ["u_bz_pc_ant.ant_rec_blk_q"] +
+                [f"u_bz_pc_ant.ant_bc_q[{stage}]" for stage in range(10)] +
+                ["u_bz_pc_ant.u_out_ctl.fifo_in_data"],
+        # The block index differs only until the first accepted block, and
+        # only in what a release marker carries: SYM_DATA (3) and SYM_PAD (4)
+        # are entered through an accept, which loads the index. A control
+        # FIFO entry differs only in its block field and has its release bit
+        # (22) set. The antennas unit's record differs only while it holds a
+        # marker or nothing, and a control stage only without a beat
+        # (ant_bv_q, bit per stage), so the output FIFO takes equal words.
+        "relation": " && ".join(
+            ["(G(u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B) == M(u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B) || "
+             "(G(u_bz_pc_sym.sym_state_d_$sdff_D_Q) != 3'd3 && G(u_bz_pc_sym.sym_state_d_$sdff_D_Q) != 3'd4))"] +
+            [f"((G(u_bz_pc_sym.u_cq.mem_q[{entry}]) ^ M(u_bz_pc_sym.u_cq.mem_q[{entry}])) & ~23'h078000) == 23'd0 && "
+             f"(G(u_bz_pc_sym.u_cq.mem_q[{entry}]) == M(u_bz_pc_sym.u_cq.mem_q[{entry}]) || "
+             f"G(u_bz_pc_sym.u_cq.mem_q[{entry}])[22])" for entry in range(4)] +
+            ["(G(u_bz_pc_ant.ant_rec_blk_q) == M(u_bz_pc_ant.ant_rec_blk_q) || "
+             "G(u_bz_pc_ant.ant_rec_rel_q_$mux_Y_B) || !G(u_bz_pc_ant.ant_rec_valid_q_$mux_Y_B))"] +
+            [f"((G(u_bz_pc_ant.ant_bc_q[{stage}]) ^ M(u_bz_pc_ant.ant_bc_q[{stage}])) & ~18'h00f00) == 18'd0 && "
+             f"(G(u_bz_pc_ant.ant_bc_q[{stage}]) == M(u_bz_pc_ant.ant_bc_q[{stage}]) || "
+             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)] +
+            ["((G(u_bz_pc_ant.u_out_ctl.fifo_in_data) ^ M(u_bz_pc_ant.u_out_ctl.fifo_in_data)) & ~10'h00f) == 10'd0 && "
+             "(G(u_bz_pc_ant.u_out_ctl.fifo_in_data) == M(u_bz_pc_ant.u_out_ctl.fifo_in_data) || "
+             "!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[9])"]),
+    },
     "M19": {
         "top": "bz_solver",
         "lists": ["rtl/common/files.f", "rtl/solver/files.f"],
@@ -129,6 +234,85 @@ def escape(name):
     return name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else "\\" + name + " "
 
 
+def unit_ports(tree, reads, unit, out):
+    # A unit's ports, from a pass over its own sources
+    script = "\n".join(reads + [f"hierarchy -top {unit}", "proc", f"write_json {out}.json"])
+    with open(out + ".ys", "w") as handle:
+        handle.write(script + "\n")
+    with open(out + ".log", "w") as log:
+        if subprocess.run(["yosys", "-q", "-s", out + ".ys"], cwd=tree, stdout=log,
+                          stderr=subprocess.STDOUT).returncode != 0:
+            return None
+    with open(out + ".json") as handle:
+        ports = json.load(handle)["modules"][unit]["ports"]
+    return {name: (info["direction"], len(info["bits"])) for name, info in ports.items()}
+
+
+def hidden_ok(proof):
+    # A net left out of the compared outputs must join exactly the two units
+    # of the proof in the top: its declaration and two port connections
+    if not proof.get("hidden"):
+        return True
+    with open(os.path.join(ROOT, proof["within"])) as handle:
+        text = re.sub(r"//.*", "", handle.read())
+    for net in proof.get("hidden", []):
+        if len(re.findall(r"(?<![.\w])" + re.escape(net) + r"\b", text)) != 3 or \
+                len(re.findall(r"\(\s*" + re.escape(net) + r"\s*\)", text)) != 2:
+            print(f"{net} is not a net between two units alone in {proof['within']}")
+            return False
+    return True
+
+
+def make_wrapper(tree, reads, proof, out):
+    # One unit behind the top's reset synchronizer (instance u_unit), or
+    # several units joined by port name as in the top (instances u_NAME).
+    # A net one unit drives and another reads stays an output, and so is
+    # compared, unless it is listed as hidden.
+    units = proof.get("units", [proof["top"]])
+    ports = {}
+    for unit in units:
+        found = unit_ports(tree, reads, unit, f"{out}.{unit}.ports")
+        if found is None:
+            return None
+        ports[unit] = found
+    driven = {name: width for unit in units for name, (way, width) in ports[unit].items() if way == "output"}
+    read = {name: width for unit in units for name, (way, width) in ports[unit].items() if way == "input"}
+    outer = []
+    for name, width in list(driven.items()) + list(read.items()):
+        way = "output" if name in driven else "input"
+        if name in proof.get("hidden", []) or any(name == n for n, _, _ in outer):
+            continue
+        outer.append((name, way, width))
+    inside = {name: width for name, width in driven.items()}
+    lines = ["module " + WRAPPER + " (", ",\n".join("    " + name for name, _, _ in outer), ");"]
+    lines += [f"  {way} wire [{width - 1}:0] {name};" for name, way, width in outer]
+    lines += [f"  wire [{width - 1}:0] {name};" for name, width in inside.items()
+              if name in proof.get("hidden", [])]
+    reset = "rst_n"
+    if proof.get("reset_sync"):
+        reset = "unit_rst_n"
+        lines += [
+            "  wire unit_rst_n;",
+            "  bz_rst_sync u_rst_sync (",
+            "      .clk       (clk),",
+            "      .rst_n     (rst_n),",
+            "      .rst_sync_n(unit_rst_n)",
+            "  );",
+        ]
+    for unit in units:
+        instance = "u_unit" if len(units) == 1 else "u_" + unit
+        lines.append(f"  {unit} {instance} (")
+        lines.append(",\n".join(f"      .{name}({reset if name == 'rst_n' else name})" for name in ports[unit]))
+        lines.append("  );")
+    lines.append("endmodule")
+    with open(os.path.join(tree, "proof_wrapper.v"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    more = ["read_verilog -sv proof_wrapper.v"]
+    if proof.get("reset_sync") and not any(read.endswith(" rtl/common/bz_rst_sync.v") for read in reads):
+        more.insert(0, "read_verilog -sv rtl/common/bz_rst_sync.v")
+    return more
+
+
 def prepare(side, tree, proof, out):
     incdirs = ["rtl/include"]
     files = []
@@ -147,27 +331,34 @@ def prepare(side, tree, proof, out):
         for path in dict.fromkeys(files):
             lib = "-lib " if path in RAMS else ""
             reads.append(f"read_verilog -sv {lib}{flags} {path}")
+    top = proof["top"]
+    if proof.get("reset_sync") or proof.get("units"):
+        wrapper = make_wrapper(tree, reads, proof, out)
+        if wrapper is None:
+            return None
+        reads += wrapper
+        top = WRAPPER
     # Brackets of generate names would read as character classes
     keep = " ".join("w:" + re.sub(r"[\[\]]", "?", escape(name).strip()) for name in proof["free"])
     script = "\n".join(reads + [
-        f"hierarchy -top {proof['top']}",
+        f"hierarchy -top {top}",
         "proc",
         "flatten",
         "opt_clean",
         "memory -nomap",
         "memory_map",
         "opt_clean",
-        f"expose -evert {proof['top']}/t:*bz_ram_*",
+        f"expose -evert {top}/t:*bz_ram_*",
         "async2sync",
         # the reset mux takes the register's name, so name the bare flip-flop after it
         "autoname",
         f"select -assert-min 1 {keep}" if keep else "",
         "dffunmap",
-        f"expose -evert-dff {proof['top']}/t:$dff",
+        f"expose -evert-dff {top}/t:$dff",
         # function variables of clocked blocks leave undriven copies behind
         "setundef -undriven -zero",
         "opt_clean",
-        f"rename {proof['top']} {side}",
+        f"rename {top} {side}",
         f"write_rtlil {out}.il",
         f"write_json {out}.json",
         # the same copy under one name, without what drives no output or next state
@@ -201,6 +392,11 @@ def miter(proof, gold, gate):
     if gold != gate:
         raise SystemExit("the two copies differ in their ports")
     free = set(proof["free"])
+    # A name of the relation that is no flip-flop of the copies would be a
+    # free wire of the miter, so every name must be a state port
+    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"]):
+        if name + ".q" not in gold:
+            raise SystemExit(f"{name} in the relation is no flip-flop of {proof['top']}")
     shared = [n for n, (way, _) in sorted(gold.items())
               if way == "input" and n[:-2] not in free]
     split = [n for n, (way, _) in sorted(gold.items()) if way == "input" and n not in shared]
@@ -231,11 +427,17 @@ def miter(proof, gold, gate):
 
 
 def prove(mutant_id, build, timeout):
+    # The id's letter names the block whose table holds the row
+    for block, info in mutants.BLOCKS.items():
+        if mutant_id.startswith(info["id"]):
+            mutants.select_block(block)
     rows = {row["id"]: row for row in mutants.load()}
     if mutant_id not in PROOFS or mutant_id not in rows:
         print(f"{mutant_id}: no proof set up")
         return 1
     proof = PROOFS[mutant_id]
+    if not hidden_ok(proof):
+        return 1
     work = os.path.join(ROOT, build, "equiv", mutant_id)
     if os.path.exists(work):
         shutil.rmtree(work)
@@ -252,7 +454,7 @@ def prove(mutant_id, build, timeout):
     jobs = {side: prepare(side, trees[side], proof, os.path.join(work, side))
             for side in ("gold", "gate")}
     for side in ("gold", "gate"):
-        if jobs[side].wait() != 0:
+        if jobs[side] is None or jobs[side].wait() != 0:
             print(f"{mutant_id}: the {side} copy does not build, see {work}/{side}.log")
             return 1
     # A mutant whose change drives nothing leaves the cleaned copies identical

@@ -26,6 +26,9 @@ module bz_pc_sym_chk (
     issue_rel,
     slot_end,
     act,
+    take,
+    rec_valid,
+    rec_tag,
     rel_sent,
     slot_pair,
     slot_erased,
@@ -34,7 +37,9 @@ module bz_pc_sym_chk (
     cq_level,
     dq_level,
     in_pop,
-    in_valid
+    in_valid,
+    hold_valid,
+    hold_load
 );
 
   `include "bz_pc_defs.vh"
@@ -66,6 +71,9 @@ module bz_pc_sym_chk (
   input logic issue_rel;
   input logic slot_end;
   input logic act;
+  input logic take;
+  input logic rec_valid;
+  input logic [PC_TAG_W-1:0] rec_tag;
   input logic rel_sent;
   input logic slot_pair;
   input logic slot_erased;
@@ -75,19 +83,26 @@ module bz_pc_sym_chk (
   input logic [2:0] dq_level;
   input logic in_pop;
   input logic in_valid;
+  input logic hold_valid;
+  input logic hold_load;
 
   logic [PC_TAG_W-1:0] take_tag_q;
+  logic [PC_TAG_W-1:0] framer_tag_q;
   int unsigned takes_q;
   int unsigned releases_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_tag_q <= '0;
+      framer_tag_q <= '0;
       takes_q    <= 0;
       releases_q <= 0;
     end else begin
       if (ld_slot_valid && sym_slot_ready) begin
         take_tag_q <= take_tag_q + 1'b1;
+      end
+      if (take) begin
+        framer_tag_q <= framer_tag_q + 1'b1;
         takes_q <= takes_q + 1;
       end
       if (issue && issue_rel) begin
@@ -120,12 +135,19 @@ module bz_pc_sym_chk (
       ld_slot
   ));
 
+  a_record_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sym_slot_ready == !rec_valid);
+
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) sym_slot_ready |-> ld_slot_valid && !act);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> rec_valid && !act);
 
   a_take_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sym_slot_ready |-> ld_slot[PC_SLOT_TAG_LSB+:PC_TAG_W] == take_tag_q);
+      ld_slot_valid && sym_slot_ready |-> ld_slot[PC_SLOT_TAG_LSB+:PC_TAG_W] == take_tag_q);
+
+  a_framer_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> rec_tag == framer_tag_q);
 
   // One release per slot: at most one marker, and none missing at its end
   a_one_marker :
@@ -151,10 +173,17 @@ module bz_pc_sym_chk (
   a_fifo_pairing :
   assert property (@(posedge clk) disable iff (!rst_n) dq_level <= cq_level);
 
-  // The framer takes exactly the beats that move, and holds the stream while
-  // it waits
+  // The framer takes exactly the beats that move, a first beat through its
+  // register, and holds the stream while it waits
   a_take_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) in_pop == (s_sym_tvalid && s_sym_tready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_sym_tvalid && s_sym_tready) == (hold_load || (in_pop && !hold_valid)));
+
+  a_hold_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> !s_sym_tready);
+
+  a_hold_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && in_pop |=> !hold_valid);
 
   a_wait_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || in_pop || !s_sym_tready);
@@ -225,6 +254,9 @@ bind bz_pc_sym bz_pc_sym_chk u_bz_pc_sym_chk (
     .issue_rel(sym_issue_rel),
     .slot_end(sym_slot_end),
     .act(sym_act_q),
+    .take(sym_take),
+    .rec_valid(sym_rec_valid_q),
+    .rec_tag(sym_rec_q[PC_SLOT_TAG_LSB+:PC_TAG_W]),
     .rel_sent(sym_rel_q),
     .slot_pair(sym_slot_pair),
     .slot_erased(sym_slot_erased),
@@ -233,5 +265,7 @@ bind bz_pc_sym bz_pc_sym_chk u_bz_pc_sym_chk (
     .cq_level(sym_cq_level),
     .dq_level(sym_dq_level),
     .in_pop(sym_pop),
-    .in_valid(sym_head_valid)
+    .in_valid(sym_head_valid),
+    .hold_valid(sym_hold_valid_q),
+    .hold_load(sym_hold_load)
 );

@@ -1,6 +1,8 @@
 // Symbols unit of the precoder. The framer takes the slot records from the
-// loader in tag order and checks each block's tag and index at its first
-// beat. It issues one item at most every eight cycles: a subcarrier to
+// loader in tag order, through a one-record register so that the record
+// handshake has no path through the unit, and checks each block's tag and
+// index at its first beat, which waits in a one-beat register so that the
+// stream's ready comes from registers. It issues one item at most every eight cycles: a subcarrier to
 // precode, a zero subcarrier of an erased slot, or the release marker that
 // ends a slot. Items carry a credit on the control FIFO from the issue until
 // the antennas unit takes them, so the data path never has to stall.
@@ -140,6 +142,10 @@ module bz_pc_sym (
   reg [SYM_K_W-1:0] sym_k_q;
   reg [SYM_GAP_W-1:0] sym_gap_q;
 
+  // Slot record register
+  reg sym_rec_valid_q;
+  reg [PC_SLOT_W-1:0] sym_rec_q;
+
   // Decisions of the cycle
   reg sym_take;
   reg sym_accept;
@@ -165,12 +171,25 @@ module bz_pc_sym (
   reg [PC_BM_W-1:0] sym_iss_bm_q;
   reg [PC_BE_W-1:0] sym_iss_be_q;
 
-  // The beat on the stream. A waiting first beat is looked at without
-  // being taken, so the stream is held with s_sym_tready low.
-  wire sym_head_valid = s_sym_tvalid && rst_n;
-  wire [PC_AXIS_W-1:0] sym_head_data = s_sym_tdata;
-  wire [PC_SYM_TUSER_W-1:0] sym_head_user = s_sym_tuser;
-  wire sym_head_last = s_sym_tlast;
+  // First-beat register. In SYM_HEAD a packet's first beat is taken into it
+  // once the current slot can start a block, or a cycle after it was seen to
+  // be behind, and the framer decides on the register. Other beats go to
+  // the framer straight from the stream.
+  reg sym_hold_valid_q;
+  reg [PC_AXIS_W-1:0] sym_hold_data_q;
+  reg [PC_SYM_TUSER_W-1:0] sym_hold_user_q;
+  reg sym_hold_last_q;
+  reg sym_peek_q;
+  reg [PC_NPAIR-1:0] sym_beta_ready_q;
+  wire sym_in_head = (sym_state_q == SYM_HEAD);
+  wire sym_fire = s_sym_tvalid && s_sym_tready;
+  wire sym_hold_load = sym_fire && sym_in_head;
+
+  // The beat the framer looks at
+  wire sym_head_valid = sym_hold_valid_q || (!sym_in_head && s_sym_tvalid && rst_n);
+  wire [PC_AXIS_W-1:0] sym_head_data = sym_hold_valid_q ? sym_hold_data_q : s_sym_tdata;
+  wire [PC_SYM_TUSER_W-1:0] sym_head_user = sym_hold_valid_q ? sym_hold_user_q : s_sym_tuser;
+  wire sym_head_last = sym_hold_valid_q ? sym_hold_last_q : s_sym_tlast;
 
   // verilator lint_off UNUSEDSIGNAL
   // No level is needed, and the data FIFO's valid implies the control FIFO's
@@ -213,15 +232,51 @@ module bz_pc_sym (
   wire [PC_UVEC_W-1:0] sym_dp_u;
   wire [PC_F_W-1:0] sym_dp_f;
 
-  // The first beat of a block that can start is taken as it is decided, so a
-  // stream at line rate sees no backpressure. A one-beat block goes the long
-  // way to keep its two errors in separate cycles.
-  assign sym_first_now = (sym_state_q == SYM_HEAD) && sym_act_q && sym_head_valid &&
+  // The first beat of a block that can start is issued as it is decided,
+  // the cycle after it was taken, so a stream at line rate sees no
+  // backpressure. A one-beat block goes the long way to keep its two errors
+  // in separate cycles.
+  assign sym_first_now = sym_in_head && sym_act_q && sym_head_valid &&
       !sym_behind && !sym_ahead && (sym_blk_next || sym_blk_ahead) && sym_beta_ok &&
       sym_slot_ok && !sym_head_last;
 
-  assign s_sym_tready = rst_n && (sym_first_now || ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
-                                  (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
+  // A first beat is taken when the current slot could start a block with it.
+  // beta ready is registered here, which only delays a start by a cycle,
+  // because a slot's pair cannot lose its beta while the slot is current.
+  wire sym_head_open = sym_act_q && (sym_slot_erased || sym_beta_ready_q[sym_slot_pair]) &&
+      sym_slot_ok;
+  wire [PC_TAG_W-1:0] sym_port_diff = s_sym_tuser[PC_BLK_W+:PC_TAG_W] - sym_tag_q;
+  wire sym_port_behind = sym_port_diff[PC_TAG_W-1];
+
+  assign s_sym_tready = rst_n && !sym_hold_valid_q &&
+      (sym_in_head ? (sym_head_open || sym_peek_q) :
+                     ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
+                     (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_hold_valid_q <= 1'b0;
+      sym_peek_q <= 1'b0;
+      sym_beta_ready_q <= {PC_NPAIR{1'b0}};
+    end else begin
+      sym_beta_ready_q <= pow_beta_ready;
+      sym_peek_q <= sym_in_head && !sym_hold_valid_q && s_sym_tvalid && !sym_fire &&
+          sym_port_behind;
+      if (sym_hold_load) begin
+        sym_hold_valid_q <= 1'b1;
+      end else if (sym_pop) begin
+        sym_hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sym_hold_load) begin
+      sym_hold_data_q <= s_sym_tdata;
+      sym_hold_user_q <= s_sym_tuser;
+      sym_hold_last_q <= s_sym_tlast;
+    end
+  end
 
   always @(*) begin
     case (sym_slot_ncode)
@@ -254,9 +309,9 @@ module bz_pc_sym (
         end else if (!sym_act_q) begin
           // A slot is taken as soon as its record arrives, so an erased
           // slot releases its pair without waiting for a block
-          if (ld_slot_valid) begin
+          if (sym_rec_valid_q) begin
             sym_take = 1'b1;
-            if (ld_slot[PC_SLOT_ERASED_BIT]) begin
+            if (sym_rec_q[PC_SLOT_ERASED_BIT]) begin
               sym_state_d = SYM_REL;
             end
           end
@@ -294,7 +349,7 @@ module bz_pc_sym (
         if (sym_tag_q == sym_skip_tag_q) begin
           sym_state_d = SYM_HEAD;
         end else if (!sym_act_q) begin
-          sym_take = ld_slot_valid;
+          sym_take = sym_rec_valid_q;
         end else if (sym_rel_q || sym_slot_ok) begin
           sym_issue = !sym_rel_q;
           sym_issue_rel = !sym_rel_q;
@@ -361,7 +416,24 @@ module bz_pc_sym (
     endcase
   end
 
-  assign sym_slot_ready = sym_take;
+  // Slot record register, filled when empty and emptied by the framer's take
+  assign sym_slot_ready = !sym_rec_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_rec_valid_q <= 1'b0;
+    end else if (sym_rec_valid_q) begin
+      sym_rec_valid_q <= !sym_take;
+    end else begin
+      sym_rec_valid_q <= ld_slot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!sym_rec_valid_q && ld_slot_valid) begin
+      sym_rec_q <= ld_slot;
+    end
+  end
 
   // Framer state
   always @(posedge clk or negedge rst_n) begin
@@ -391,7 +463,7 @@ module bz_pc_sym (
 
       if (sym_take) begin
         sym_act_q  <= 1'b1;
-        sym_slot_q <= ld_slot;
+        sym_slot_q <= sym_rec_q;
         sym_rel_q  <= 1'b0;
         sym_blk_q  <= {PC_BLK_W{1'b0}};
       end else if (sym_slot_end) begin
