@@ -68,6 +68,14 @@ the matched filter. When the loader finishes an entry it reports whether the
 slot was erased and which H^H plane and G buffer it took, and the control unit
 stores these in the entry for the ingress.
 
+The APB response leaves from flops. The read data, the address check and the
+push refusal are taken at the end of the setup phase, and the flops are
+cleared in every other cycle, so ``prdata`` and ``pslverr`` are zero outside
+the access. A push is refused when the queue is full in the setup cycle and
+no slot retires in that cycle, because only a push adds an entry and only a
+retire frees one. For example, with four slots queued and ``seq_rt_done``
+high in the setup cycle, the push is accepted.
+
 ============================= ====== ==============================================
 Signal                        Width  Meaning
 ============================= ====== ==============================================

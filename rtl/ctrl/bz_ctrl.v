@@ -1,8 +1,10 @@
 // Control unit: APB register file, descriptor staging and queue, status,
 // event counters and the interrupt. Every access completes in its first access
 // cycle once the internal reset has released, so PREADY is the reset itself.
-// Read data and the address check are registered during the setup phase.
-// Events from the other units are counted in the cycle they arrive.
+// Read data, the address check and the push refusal are decided in the setup
+// phase and leave from flops, so no APB input reaches PRDATA or PSLVERR in the
+// access cycle. Events from the other units are counted in the cycle they
+// arrive.
 module bz_ctrl #(
     parameter integer BUILD = 0
 ) (
@@ -120,7 +122,6 @@ module bz_ctrl #(
   // Decode
   wire ctrl_access;
   wire ctrl_wr;
-  wire ctrl_rd;
   wire ctrl_aligned;
   wire ctrl_sel_id;
   wire ctrl_sel_build;
@@ -150,6 +151,9 @@ module bz_ctrl #(
   wire [BZ_TAG_W-1:0] ctrl_retire_tag;
   wire [CTRL_QUEUE_LEVEL_W-1:0] ctrl_level;
   wire ctrl_full;
+  wire ctrl_full_next;
+  reg [BZ_D_CP_W-1:0] ctrl_cp_limit;
+  wire ctrl_desc_bad;
   wire [BZ_NUSR-1:0] ctrl_st_mask;
   wire [CTRL_NCNT*BZ_SATCNT_W-1:0] ctrl_cnt_amount;
   wire [CTRL_NCNT-1:0] ctrl_cnt_clear;
@@ -162,7 +166,7 @@ module bz_ctrl #(
   wire [BZ_IRQ_W-1:0] ctrl_irq_clear;
   reg [CTRL_APB_DATA_W-1:0] ctrl_rd_data;
   reg [CTRL_APB_DATA_W-1:0] ctrl_rd_data_q;
-  reg ctrl_unmapped_q;
+  reg ctrl_err_q;
   reg ctrl_push_sel_q;
   reg ctrl_irq_status_sel_q;
   wire [CTRL_NCNT-1:0] ctrl_cnt_sel;
@@ -176,7 +180,6 @@ module bz_ctrl #(
   assign pready = rst_n;
   assign ctrl_access = psel && penable && rst_n;
   assign ctrl_wr = ctrl_access && pwrite;
-  assign ctrl_rd = ctrl_access && !pwrite;
 
   // Address decode
   assign ctrl_aligned = (paddr[1:0] == 2'b00);
@@ -219,6 +222,29 @@ module bz_ctrl #(
                        ctrl_sel_mod || ctrl_sel_noise || ctrl_sel_push || ctrl_sel_queue ||
                        ctrl_sel_late || ctrl_sel_irq_status || ctrl_sel_irq_enable ||
                        ctrl_sel_cnt || ctrl_sel_gamma || ctrl_sel_rho || ctrl_sel_stat;
+
+  // Push refusal for the response. This repeats the queue's range check on
+  // the staging registers, which only the access itself can write. Only a
+  // push adds to the queue and only a retire frees an entry, so the queue is
+  // full in the access cycle exactly when it is full in the setup cycle and
+  // no slot retires there.
+  always @(*) begin
+    case (ctrl_ncode_q)
+      BZ_N64:  ctrl_cp_limit = 9'd32;
+      BZ_N128: ctrl_cp_limit = 9'd64;
+      default: ctrl_cp_limit = 9'd128;
+    endcase
+  end
+
+  assign ctrl_desc_bad = (ctrl_ncode_q > BZ_N256) ||
+                         (ctrl_cp_q > ctrl_cp_limit) ||
+                         (ctrl_passes_q == {BZ_D_PASS_W{1'b0}}) ||
+                         (ctrl_passes_q > BZ_NPASS_MAX[BZ_D_PASS_W-1:0]) ||
+                         (ctrl_blocks_q == {BZ_BLK_W{1'b0}}) ||
+                         (ctrl_blocks_q > BZ_NBLK_MAX[BZ_BLK_W-1:0]) ||
+                         (ctrl_noise_q == {CTRL_NOISE_W{1'b0}});
+
+  assign ctrl_full_next = ctrl_full && !ctrl_retire_ack;
 
   // Descriptor push
   assign ctrl_push_req = ctrl_wr && ctrl_push_sel_q;
@@ -466,23 +492,35 @@ module bz_ctrl #(
     endcase
   end
 
-  // Take the read data, the address check and the selects of DESC_PUSH,
-  // IRQ_STATUS and the counters at the end of the setup phase, and of any
-  // access cycle that waits for the reset release, so that PRDATA, PSLVERR and
-  // those writes start from flops and not from the input delay of paddr. These
-  // flops have no reset because they must also capture in the cycle that ends
-  // at the release.
+  // Take the selects of DESC_PUSH, IRQ_STATUS and the counters at the end of
+  // the setup phase, and of any access cycle that waits for the reset release,
+  // so that those writes start from flops and not from the input delay of
+  // paddr. These flops have no reset because they must also capture in the
+  // cycle that ends at the release.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
-      ctrl_rd_data_q <= ctrl_rd_data;
-      ctrl_unmapped_q <= !ctrl_mapped;
       ctrl_push_sel_q <= ctrl_sel_push;
       ctrl_irq_status_sel_q <= ctrl_sel_irq_status;
       ctrl_cnt_sel_q <= ctrl_cnt_sel;
     end
   end
 
-  assign prdata  = ctrl_rd ? ctrl_rd_data_q : {CTRL_APB_DATA_W{1'b0}};
-  assign pslverr = ctrl_access && (ctrl_unmapped_q || ctrl_push_reject);
+  // Response flops, loaded in the same cycles and cleared in every other one,
+  // so they hold zero outside the access that follows their setup phase
+  always @(posedge clk) begin
+    if (psel && !ctrl_access) begin
+      ctrl_rd_data_q <= pwrite ? {CTRL_APB_DATA_W{1'b0}} : ctrl_rd_data;
+      ctrl_err_q <= !ctrl_mapped || pwrite && ctrl_sel_push && (ctrl_full_next || ctrl_desc_bad);
+    end else begin
+      ctrl_rd_data_q <= {CTRL_APB_DATA_W{1'b0}};
+      ctrl_err_q <= 1'b0;
+    end
+  end
+
+  // The gate keeps the response low through a reset, where an access can wait
+  // with loaded flops. The reset is a false path, so the outputs still leave
+  // from the flops as far as timing goes.
+  assign prdata  = ctrl_rd_data_q & {CTRL_APB_DATA_W{rst_n}};
+  assign pslverr = ctrl_err_q && rst_n;
 
 endmodule
