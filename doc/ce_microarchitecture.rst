@@ -89,6 +89,12 @@ Units
 descriptor FIFO is offered to the ingress, which pops it when the slot's first
 packet starts or when it erases the slot as skipped.
 
+The APB response leaves from flops loaded at the end of the setup phase and
+cleared in every other cycle, so ``prdata`` and ``pslverr`` are zero outside
+the access. A push is refused when the field check fails or when the FIFO is
+full in the setup cycle and the ingress does not pop it in that cycle. A pop
+in the access cycle comes too late to save the push.
+
 ``bz_ce_in`` frames the pilot stream by the tag and length rules of the
 interface specification, steps the Zadoff-Chu phase by integer adds modulo 2N
 once per subcarrier, and forms ``y conj(X)`` for the eight lanes of every

@@ -1,8 +1,9 @@
 // Control unit of the estimator: APB registers, the descriptor queue that hands
 // slot records to the ingress, the status FIFO, the event counters and irq.
 // As in the detector's control unit, every access completes in its first access
-// cycle once the internal reset has released, and read data and the address
-// check are taken during the setup phase.
+// cycle once the internal reset has released. The read data, the address check
+// and the push refusal are decided in the setup phase and leave from flops, so
+// no APB input reaches prdata or pslverr in the access cycle.
 module bz_ce_ctrl (
     clk,
     rst_n,
@@ -88,7 +89,6 @@ module bz_ce_ctrl (
   reg [CE_L_W-1:0] ctrl_taps_q;
   reg [CE_M_W-1:0] ctrl_noise_exp_q;
   reg [CE_T_W-1:0] ctrl_thresh_q;
-  reg ctrl_desc_bad_q;
   reg [CE_TAG_W-1:0] ctrl_tag_q;
 
   // Interrupt registers
@@ -105,7 +105,6 @@ module bz_ce_ctrl (
   // Decode
   wire ctrl_access;
   wire ctrl_wr;
-  wire ctrl_rd;
   wire ctrl_sel_id;
   wire ctrl_sel_size;
   wire ctrl_sel_root;
@@ -135,6 +134,7 @@ module bz_ce_ctrl (
   wire ctrl_push_reject;
   wire ctrl_queue_room;
   wire ctrl_queue_full;
+  wire ctrl_queue_full_next;
   wire [CE_F_LEVEL_W-1:0] ctrl_queue_level;
   wire ctrl_stat_valid;
   wire ctrl_stat_pop;
@@ -153,8 +153,9 @@ module bz_ce_ctrl (
   // Setup-phase captures
   reg [CE_APB_DATA_W-1:0] ctrl_rd_data;
   reg [CE_APB_DATA_W-1:0] ctrl_rd_data_q;
-  reg ctrl_unmapped_q;
+  reg ctrl_err_q;
   reg ctrl_push_sel_q;
+  reg ctrl_push_refused_q;
   reg ctrl_pop_sel_q;
   reg ctrl_irq_status_sel_q;
   reg [CTRL_NCNT-1:0] ctrl_cnt_sel_q;
@@ -168,7 +169,6 @@ module bz_ce_ctrl (
   assign pready = rst_n;
   assign ctrl_access = psel && penable && rst_n;
   assign ctrl_wr = ctrl_access && pwrite;
-  assign ctrl_rd = ctrl_access && !pwrite;
 
   // Address decode
   assign ctrl_sel_id = (paddr == CE_R_ID);
@@ -259,20 +259,16 @@ module bz_ce_ctrl (
                          !ctrl_root_q[0] ||
                          ({1'b0, ctrl_root_q} >= ctrl_root_lim);
 
-  // The check is registered: a push has its setup phase after the last
-  // staging write, so the flop has settled when the push is decided.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_desc_bad_q <= 1'b1;
-    end else begin
-      ctrl_desc_bad_q <= ctrl_desc_bad;
-    end
-  end
-
-  // Descriptor queue
+  // Descriptor queue. A push is decided in its setup phase. Only the push
+  // adds to the queue, so the level in the access cycle is the setup level
+  // less the ingress's take in the setup cycle, and a take in the access cycle
+  // itself never saves a push on a full queue. The live full flag is kept in
+  // the refusal as well, so an access without its setup phase cannot overfill
+  // the queue.
   assign ctrl_push_req = ctrl_wr && ctrl_push_sel_q;
   assign ctrl_queue_full = !ctrl_queue_room;
-  assign ctrl_push_reject = ctrl_push_req && (ctrl_queue_full || ctrl_desc_bad_q);
+  assign ctrl_queue_full_next = ctrl_queue_full && !in_desc_pop;
+  assign ctrl_push_reject = ctrl_push_req && (ctrl_queue_full || ctrl_push_refused_q);
   assign ctrl_push_ok = ctrl_push_req && !ctrl_push_reject;
 
   assign ctrl_push_rec[CE_REC_ERASED_BIT] = 1'b0;
@@ -457,22 +453,37 @@ module bz_ce_ctrl (
     endcase
   end
 
-  // Take the read data, the address check and the selects of the push, the
-  // pop, IRQ_STATUS and the counters at the end of the setup phase, and of any
-  // access cycle that waits for the reset release. These flops have no reset
-  // because they must also capture in the cycle that ends at the release.
+  // Take the selects of the push, the pop, IRQ_STATUS and the counters, and
+  // the push refusal, at the end of the setup phase and of any access cycle
+  // that waits for the reset release. These flops have no reset because they
+  // must also capture in the cycle that ends at the release.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
-      ctrl_rd_data_q <= ctrl_rd_data;
-      ctrl_unmapped_q <= !ctrl_mapped;
       ctrl_push_sel_q <= ctrl_sel_push;
+      ctrl_push_refused_q <= ctrl_queue_full_next || ctrl_desc_bad;
       ctrl_pop_sel_q <= ctrl_sel_pop;
       ctrl_irq_status_sel_q <= ctrl_sel_irq_status;
       ctrl_cnt_sel_q <= ctrl_cnt_sel;
     end
   end
 
-  assign prdata  = ctrl_rd ? ctrl_rd_data_q : {CE_APB_DATA_W{1'b0}};
-  assign pslverr = ctrl_access && (ctrl_unmapped_q || ctrl_push_reject);
+  // Response flops, loaded in the same cycles and cleared in every other one,
+  // so they hold zero outside the access that follows their setup phase
+  always @(posedge clk) begin
+    if (psel && !ctrl_access) begin
+      ctrl_rd_data_q <= pwrite ? {CE_APB_DATA_W{1'b0}} : ctrl_rd_data;
+      ctrl_err_q <= !ctrl_mapped ||
+                    pwrite && ctrl_sel_push && (ctrl_queue_full_next || ctrl_desc_bad);
+    end else begin
+      ctrl_rd_data_q <= {CE_APB_DATA_W{1'b0}};
+      ctrl_err_q <= 1'b0;
+    end
+  end
+
+  // The gate keeps the response low through a reset, where an access can wait
+  // with loaded flops. The reset is a false path, so the outputs still leave
+  // from the flops as far as timing goes.
+  assign prdata  = ctrl_rd_data_q & {CE_APB_DATA_W{rst_n}};
+  assign pslverr = ctrl_err_q && rst_n;
 
 endmodule
