@@ -242,18 +242,24 @@ path (see the known issues). The solver column's `col_p_in` now takes 518 ps
 to its registers, setup and uncertainty included, and the column has 37 %
 fewer cells than with the old constraints.
 
-Every layout below was made from RTL commit 8ee5b23, the normalize path's
-extra stage, which is the last commit that changed `rtl/`, with the
-constraints and layout settings of this branch. The sign-off figures of
-ctrl, seq and the solver column were taken again by `make pnr-signoff-UNIT`
-once the port clock was aligned on the routed tree. Earlier attempts with
+The layouts below come from two RTL commits, each named in the table's RTL
+column. Most were made from 8ee5b23, the normalize path's extra stage. Two
+later changes did not get every unit laid out again: ctrl (and the
+estimator's control unit) were laid out again from cb348c2, whose APB
+response comes from flops, and the normalize path's rounding add was split
+once more in 3df9d55, which neither `make pnr-chan_dnorm` nor `make pnr-chan`
+has seen (its synthesis alone, `make synth-unit`, gives +125.4 ps). So the
+table is not from one commit of the final RTL (see the known issues). The
+sign-off figures of ctrl, seq and the solver column were taken again by
+`make pnr-signoff-UNIT` once the port clock was aligned on the routed
+tree. Earlier attempts with
 one fixed port clock for every unit (540 and 720 ps) are not listed. RTL
 figures, slacks in ps, area with the macros. Every listed layout has every
 net routed.
 
 | Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| ctrl | `make pnr-ctrl` | 8,842 | 1,121 | -301.4 | +26.7 | -225.5 | +21.2 | 0 | proved | 8ee5b23 | misses: setup -301.4 ps at WC, setup -225.5 ps at BC (APB path through the unit) |
+| ctrl | `make pnr-ctrl` | 8,555 | 1,091 | +145.3 | +44.0 | +600.9 | +22.8 | 0 | proved | cb348c2 | pass (second attempt, APB response from flops; the first, at 8ee5b23, missed setup by 301.4 ps on the APB path through the unit) |
 | chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | proved | 8ee5b23 | misses: hold -0.8 ps at BC (first complete layout, one attempt, hold at BC into RAM macros) |
 | mf | `make pnr-mf` | | | | | | | | | | not laid out, no time left |
 | seq | `make pnr-seq` | 106,873 | 42,588 | +195.7 | +26.9 | +379.5 | +15.5 | 0 | proved | 8ee5b23 | pass |
@@ -441,7 +447,7 @@ connections between them.
 
 | Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| bz_ce_ctrl | `make pnr-ce_ctrl` | 3,925 | 492 | -304.7 | +33.1 | -229.7 | +23.9 | 0 | proved | 8ee5b23 | misses: setup -304.7 ps at WC, setup -229.7 ps at BC (APB path through the unit) |
+| bz_ce_ctrl | `make pnr-ce_ctrl` | 3,789 | 485 | +186.1 | +27.6 | +617.1 | +24.5 | 0 | proved | cb348c2 | pass (second attempt, APB response from flops; the first, at 8ee5b23, missed setup by 304.7 ps on the APB path through the unit) |
 | bz_ce_in | `make pnr-ce_in` | 42,421 | 60,012 | -222.7 | +35.2 | -185.7 | +16.6 | 0 | proved | 8ee5b23 | misses: setup -222.7 ps at WC, setup -185.7 ps at BC (descriptor handshake through the unit) |
 | bz_ce_idft | `make pnr-ce_idft` | | | | | | | | | | not laid out, no time left |
 | bz_ce_noise | `make pnr-ce_noise` | 5,695 | 699 | +77.8 | +39.6 | +558.4 | +24.2 | 0 | proved | 8ee5b23 | pass |
@@ -614,7 +620,7 @@ SYNTH_LAYOUT_PLACEHOLDER
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-ctrl` and `make pnr-ce_ctrl`: the APB access from `psel`, `penable` and `pwrite` to `prdata` and `pslverr`, -301.4 and -304.7 ps at WC. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.7 ps. `make pnr-demap`: `xf_i_pt`, `xf_i_valid`, `xf_i_first`, `xf_i_c`, `xf_i_n` and `seq_ctx_rdy` to `dm_sb_rd_en`, `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_hdl` and `dm_sb_rd_addr`, -314.7 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, and `ctrl_in_erased`, -228.9 ps. Each needs a register on one side in the RTL (for the APB, a registered response with one wait state). |
+| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.7 ps. `make pnr-demap`: `xf_i_pt`, `xf_i_valid`, `xf_i_first`, `xf_i_c`, `xf_i_n` and `seq_ctx_rdy` to `dm_sb_rd_en`, `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_hdl` and `dm_sb_rd_addr`, -314.7 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, and `ctrl_in_erased`, -228.9 ps. Each needs a register on one side in the RTL, as the APB response of both control units now has (cb348c2, both laid out again and passing). |
 | Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (40 to 380 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
 | Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stopped at the flow's cap of 20 % of the cells in seq, the solver column, demap and the normalize path. The distributed normalize path routed 0.3 ps short of hold at BC in its first layout, so it and the channel unit are repaired with a cap of 40 % (`syn/pnr/config.mk`). |
 | Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 94 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 82 touch units that were not laid out with these constraints. |
