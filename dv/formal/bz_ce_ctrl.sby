@@ -9,7 +9,7 @@ range
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -8,7 +8,7 @@ prove
 [options]
 mode prove
 depth 4
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

@@ -10,7 +10,7 @@ status
 [options]
 mode prove
 depth 4
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

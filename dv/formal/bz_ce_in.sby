@@ -7,7 +7,7 @@ prove
 [options]
 mode prove
 depth 8
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

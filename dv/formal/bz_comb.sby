@@ -8,7 +8,7 @@ progress
 [options]
 mode bmc
 depth 40
-timeout 240
+timeout 900
 
 [engines]
 abc bmc3

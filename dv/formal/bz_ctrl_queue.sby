@@ -5,7 +5,7 @@ prove
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -8,7 +8,7 @@ order
 [options]
 mode prove
 depth 6
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

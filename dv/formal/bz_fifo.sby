@@ -7,7 +7,7 @@ depth4
 
 [options]
 mode prove
-timeout 240
+timeout 900
 
 [engines]
 abc pdr

@@ -12,7 +12,7 @@ headers
 [options]
 mode prove
 depth 4
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla

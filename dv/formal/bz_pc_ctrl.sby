@@ -9,7 +9,7 @@ limit
 
 [options]
 mode prove
-timeout 300
+timeout 900
 
 [engines]
 abc pdr

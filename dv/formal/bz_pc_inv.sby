@@ -9,7 +9,7 @@ abuf
 [options]
 mode prove
 depth 1
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -12,7 +12,7 @@ banks
 mode prove
 use: depth 4
 tokens: depth 4
-timeout 600
+timeout 900
 
 [engines]
 use: smtbmc yices

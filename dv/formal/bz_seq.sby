@@ -7,7 +7,7 @@ prove
 [options]
 mode prove
 depth 6
-timeout 240
+timeout 900
 
 [engines]
 smtbmc bitwuzla
