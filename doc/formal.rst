@@ -14,7 +14,7 @@ wrap. The combiner's progress bound is checked, not proved: a bounded model
 check covers every trace of 40 cycles from reset.
 
 ``make formal`` runs the seven SymbiYosys tasks below and fails when any of them
-ends in anything but PASS. A failed, undecided or timed-out proof (240 s per
+ends in anything but PASS. A failed, undecided or timed-out proof (900 s per
 task) is a failure. Each task writes ``build/formal/<file>@<task>.log`` and its
 working folder beside it, where a counterexample is left as ``trace.vcd`` or,
 for a failed induction step, ``trace_induct.vcd``.
@@ -233,7 +233,7 @@ of its four RAMs between the units, the one-port RAM banks and the packet ends
 of the channel stream. Each proof runs one real unit of ``bz_ce_top`` inside a
 harness in ``dv/formal`` (``bz_ce_<unit>_fv.sv``) and checks immediate
 assertions, because Yosys takes no concurrent ones. ``make formal-ce`` runs the
-eight tasks below, and any result but PASS (240 s per task) fails the target.
+eight tasks below, and any result but PASS (900 s per task) fails the target.
 Each task writes ``build/formal-ce/<file>@<task>.log`` and its working folder
 beside it. The times below are wall-clock seconds from one ``make -j2
 formal-ce`` on the shared machine.
