@@ -422,8 +422,7 @@ the one-port banks of the H planes and A buffers, and the packets of the
 antenna stream. As for the estimator, each proof runs one real unit of
 ``bz_pc_top`` inside a harness in ``dv/formal`` (``bz_pc_<unit>_fv.sv``) and
 checks immediate assertions. ``make formal-pc`` runs the tasks below and
-fails when any of them ends in anything but PASS (600 s per task, 300 s for
-the control unit). Each task writes ``build/formal-pc/<file>@<task>.log`` and
+fails when any of them ends in anything but PASS (900 s per task). Each task writes ``build/formal-pc/<file>@<task>.log`` and
 its working folder beside it. The times are wall-clock seconds from one
 ``make -j3 formal-pc`` on the shared machine.
 
