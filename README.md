@@ -606,7 +606,7 @@ Closure (RTL):
 |---|---|
 | `make coverage-pc` | Verilator line points 795 of 797 (99.7 %) and branch points 620 of 628 (98.7 %) over the 40 runs of `make test-pc-top`, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
 | `make formal-pc` | nine SymbiYosys tasks, all full proofs: the descriptor queue and status FIFO lose, duplicate and reorder nothing and every dropped entry is counted, the committed limit table never changes during a beta step, a plane pair is allocated only when free and released only by its own slot, tokens carry their pair in slot order, one access per one-port H plane bank and A buffer per cycle, and every record gives its eight output beats with TLAST on beat 8N - 1 and release markers behind the slot's last beat. The loader and antennas proofs run at N = 64 with the datapaths and RAMs as free stand-ins; every property also runs as concurrent SVA in every top-level run (doc/formal.rst) |
-| `make mutants-precoder` | MUTANTS_PC_LINE |
+| `make mutants-precoder` | 30 deliberate test bugs of dv/mutants/pc_mutants.tsv (15 in control logic): 26 killed by their tests, 4 proved equivalent by `scripts/mutant_equiv.py` (P12 and P18, reset values overwritten before any read, P12 behind the reset synchronizer; P24, a block index that reaches only release markers; P25, a conjugate select on a diagonal whose imaginary part is 0), none waived, none surviving. P14 left the table when its line was split, and P31 was drawn in its place |
 
 SYNTH_LAYOUT_PLACEHOLDER
 
@@ -627,6 +627,10 @@ SYNTH_LAYOUT_PLACEHOLDER
 | chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The 45 ps hold margin that the estimator's RAM units take would likely close it, but a second layout did not fit in the time. |
 | Units not laid out with these constraints | mf, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. `make pnr-xform` lays out the transform engine whole, with its input buffer and output registers, and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
 | Estimator laid out by units only | The estimator's units were not laid out together, so the wiring between them is timed only by `make budget-check` from the units' port reports. |
+| Precoder commits placed by reruns | A limit commit in the exact cycle a beta step starts needs the step's first cycle, which no port shows, so the testbench watches the top's `pow_beta_busy` wire and `make test-pc-top` reruns `limits_commit` (up to four runs, three as measured) until every commit lands where the case aims it. Only the last run is judged. |
+| Precoder proofs at one size with assumed neighbours | The loader and antennas proofs of `make formal-pc` run at N = 64, and they assume the neighbours' documented rules (the power unit ends a slot only after its closing token, the symbols unit releases in order and reads only a prepared pair). The power and symbols units themselves are not proved. Every assumption except reset and N = 64 is asserted in every top-level run. Four properties (`a_p_first_tok`, `a_p_prep_idle`, `a_p_loading_use`, `a_o_pop_owed`) have not been shown to fail on a planted fault, and the older fault rows of doc/formal.rst date from the RTL before the precoder's port-path fixes. |
+| Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
+| Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
