@@ -48,19 +48,15 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # Repair at both corners. The hold margin covers the step from estimated to
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
-# The estimator's IDFT phase (4.5 ps), the address of its output RAM macros
-# (4.4 ps, against their 50 ps hold time) and the channel unit's G buffer
-# macros (0.8 ps, the same macro pins) routed short of hold at BC with the
-# common margin, so all three are repaired with a larger one. Hold repair
+# The estimator's IDFT phase (4.5 ps) and the address of its output RAM
+# macros (4.4 ps, against their 50 ps hold time) routed short of hold at BC
+# with the common margin, so both are repaired with a larger one. Hold repair
 # keeps the flow's cap on buffers, because port paths no longer need hundreds
 # of picoseconds of buffers once the ports are timed against the unit's tree.
 ifeq ($(BZ_UNIT),bz_ce_idft)
 export HOLD_SLACK_MARGIN ?= 45
 endif
 ifeq ($(BZ_UNIT),bz_ce_out)
-export HOLD_SLACK_MARGIN ?= 45
-endif
-ifeq ($(BZ_UNIT),bz_chan)
 export HOLD_SLACK_MARGIN ?= 45
 endif
 export HOLD_SLACK_MARGIN ?= 25
