@@ -260,7 +260,7 @@ net routed.
 | Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | ctrl | `make pnr-ctrl` | 8,555 | 1,091 | +145.3 | +44.0 | +600.9 | +22.8 | 0 | proved | cb348c2 | pass (second attempt, APB response from flops; the first, at 8ee5b23, missed setup by 301.4 ps on the APB path through the unit) |
-| chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | proved | 8ee5b23 | misses: hold -0.8 ps at BC (first complete layout, one attempt, hold at BC into RAM macros) |
+| chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | proved | 8ee5b23 | misses: hold -0.8 ps at BC on two paths from `norm_word_s6` into RAM macros with a 50 ps hold time (first attempt; the second, with a 45 ps hold margin, stopped in the clock-tree repair at the buffer cap after 99,274 hold buffers) |
 | mf | `make pnr-mf` | | | | | | | | | | not laid out, no time left |
 | seq | `make pnr-seq` | 106,873 | 42,588 | +195.7 | +26.9 | +379.5 | +15.5 | 0 | proved | 8ee5b23 | pass |
 | solver front end | `make pnr-sol_front` | 104,904 | 13,401 | +209.6 | +27.1 | +592.3 | +16.4 | 0 | proved | 8ee5b23 | pass |
@@ -624,7 +624,7 @@ SYNTH_LAYOUT_PLACEHOLDER
 | Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (40 to 380 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
 | Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stopped at the flow's cap of 20 % of the cells in seq, the solver column, demap and the normalize path. The distributed normalize path routed 0.3 ps short of hold at BC in its first layout, so it and the channel unit are repaired with a cap of 40 % (`syn/pnr/config.mk`). |
 | Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 94 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 82 touch units that were not laid out with these constraints. |
-| chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The 45 ps hold margin that the estimator's RAM units take would likely close it, but a second layout did not fit in the time. |
+| chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The second attempt, with the 45 ps hold margin of the estimator's RAM units, inserted 99,274 hold buffers in the clock-tree repair, reached the flow's buffer cap and stopped, so the config keeps the common margin for chan. The path also lies in the rounding stage that 3df9d55 split again after this layout. |
 | Units not laid out with these constraints | mf, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. `make pnr-xform` lays out the transform engine whole, with its input buffer and output registers, and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
 | Estimator laid out by units only | The estimator's units were not laid out together, so the wiring between them is timed only by `make budget-check` from the units' port reports. |
 | Precoder commits placed by reruns | A limit commit in the exact cycle a beta step starts needs the step's first cycle, which no port shows, so the testbench watches the top's `pow_beta_busy` wire and `make test-pc-top` reruns `limits_commit` (up to four runs, three as measured) until every commit lands where the case aims it. Only the last run is judged. |
