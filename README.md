@@ -608,7 +608,53 @@ Closure (RTL):
 | `make formal-pc` | nine SymbiYosys tasks, all full proofs: the descriptor queue and status FIFO lose, duplicate and reorder nothing and every dropped entry is counted, the committed limit table never changes during a beta step, a plane pair is allocated only when free and released only by its own slot, tokens carry their pair in slot order, one access per one-port H plane bank and A buffer per cycle, and every record gives its eight output beats with TLAST on beat 8N - 1 and release markers behind the slot's last beat. The loader and antennas proofs run at N = 64 with the datapaths and RAMs as free stand-ins; every property also runs as concurrent SVA in every top-level run (doc/formal.rst) |
 | `make mutants-precoder` | 30 deliberate test bugs of dv/mutants/pc_mutants.tsv (15 in control logic): 26 killed by their tests, 4 proved equivalent by `scripts/mutant_equiv.py` (P12 and P18, reset values overwritten before any read, P12 behind the reset synchronizer; P24, a block index that reaches only release markers; P25, a conjugate select on a diagonal whose imaginary part is 0), none waived, none surviving. P14 left the table when its line was split, and P31 was drawn in its place |
 
-SYNTH_LAYOUT_PLACEHOLDER
+Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
+detector's libraries, macros and constraints), on the final RTL: every unit
+and the whole block meet with no failing endpoint.
+
+| Unit | Cells | Registers | Memory macros | Worst setup slack (ps) |
+|---|---|---|---|---|
+| bz_pc_top | 801,353 | 146,636 | 92 | +49.1 (0 of 156,710 failing) |
+| bz_pc_ctrl | 10,429 | 2,621 | none | +111.0 |
+| bz_pc_load | 122,876 | 22,903 | 80 fakeram7_2048x39 | +45.7 |
+| bz_pc_inv | 205,877 | 43,786 | 12 (256-word) | +75.9 |
+| bz_pc_pow | 226,180 | 39,389 | none | +127.3 |
+| bz_pc_sym | 61,321 | 9,609 | none | +86.0 |
+| bz_pc_ant | 180,123 | 28,360 | none | +120.0 |
+
+SRAM: 6,995,968 bits (7.00 Mbit, limit 7.5 Mbit), 6,389,760 in the two H
+planes and 606,208 in the A buffers and the inverse's stores. Before the
+port-path fixes (RTL 513db15) ctrl, load, inv and sym each failed only on
+paths from an input port to an output port (-364.1 to -261.8 ps), and the
+fixes registered one side of each.
+
+Layout (RTL, outside CI, `make pnr-pc_UNIT` with the shared config and
+constraints, WC and BC at 480 MHz, router DRC 0 and every net routed in every
+run, `make equiv-pc_UNIT` full proofs). Slacks in ps, setup and hold at WC
+and at BC.
+
+| Unit | Target | RTL | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| pc_ctrl | `make pnr-pc_ctrl` | final (cb348c2) | 16,384 | +197.6 | +38.4 | +613.0 | +22.1 | proved | pass (second attempt; the first, on 513db15, missed setup by 348.9 ps only on the APB path through the unit) |
+| pc_load | `make pnr-pc_load` | final | 201,871 | -114.5 | +60.5 | +221.4 | +5.9 | proved | misses setup at WC on input port paths only, second attempt (45 ps hold margin; the first, on 513db15, missed on port paths and by 8.0 ps hold at BC into the H plane macros) |
+| pc_inv | `make pnr-pc_inv` | 513db15 | 307,351 | -305.7 | +73.7 | -227.1 | +8.3 | proved | misses setup only on the A grant path through the unit, which the final RTL registers; not laid out again |
+| pc_pow | `make pnr-pc_pow` | 513db15, unchanged since | 288,671 | +286.6 | +37.7 | +730.4 | +14.3 | proved | pass |
+| pc_sym | `make pnr-pc_sym` | final (cb348c2) | 80,227 | +193.5 | +44.0 | +596.0 | +18.2 | proved | pass (second attempt; the first, on 513db15, missed setup by 360.3 ps only on the slot take path through the unit) |
+| pc_ant | `make pnr-pc_ant` | 513db15, unchanged since | 219,064 | +234.4 | +46.2 | +589.8 | +5.3 | not run | layout passes; its routed netlist was lost before the equivalence run |
+
+`make budget-check` now also reads `bz_pc_top`: on the layouts of 513db15
+(load of the final RTL) it timed 58 precoder connections with at least
+596.1 ps left for the wire each, and 8 connections failed because those
+layouts of pc_inv and pc_sym still had their paths from port to port. It was
+not run again on the later pc_ctrl and pc_sym layouts.
+
+Gate level (`make gl`, the synthesized `bz_pc_top` of the final RTL, the
+PDK's cell models, started from X): `gl-pc-reset` passes (every TVALID,
+TREADY, PREADY, PSLVERR and irq known for 400 cycles after reset), and
+`gl-pc-smoke` passes the case `dv/gl/pc_smoke.json` (one slot at N = 64, one
+block, 5,897 cycles) against the model in about a minute; the case
+`every_n` (35,759 cycles, 8,192 antenna beats) also passed on the netlist,
+run by hand with `GL_PC_SMOKE_CASE`.
 
 ## Known issues
 
@@ -631,6 +677,7 @@ SYNTH_LAYOUT_PLACEHOLDER
 | Precoder proofs at one size with assumed neighbours | The loader and antennas proofs of `make formal-pc` run at N = 64, and they assume the neighbours' documented rules (the power unit ends a slot only after its closing token, the symbols unit releases in order and reads only a prepared pair). The power and symbols units themselves are not proved. Every assumption except reset and N = 64 is asserted in every top-level run. Four properties (`a_p_first_tok`, `a_p_prep_idle`, `a_p_loading_use`, `a_o_pop_owed`) have not been shown to fail on a planted fault, and the older fault rows of doc/formal.rst date from the RTL before the precoder's port-path fixes. |
 | Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
 | Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
+| Precoder layouts not all clean or from the final RTL | `make pnr-pc_load` misses setup by 114.5 ps at WC on input port paths only, in its second attempt: `s_chn_tuser` goes through the tag compare into the capture enable of the 1,536-bit row register, so the beat needs a register at the unit's input (one more cycle of latency, no throughput). `make pnr-pc_inv` was laid out only from 513db15, where it missed setup by 305.7 ps on the A grant path through the unit, which the final RTL registers. `make equiv-pc_ant` has no result, because its routed netlist was lost before the run (the layout passed). `make budget-check` was not run again after the last precoder layouts. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
