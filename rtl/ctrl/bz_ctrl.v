@@ -152,7 +152,6 @@ module bz_ctrl #(
   wire [CTRL_QUEUE_LEVEL_W-1:0] ctrl_level;
   wire ctrl_full;
   wire ctrl_full_next;
-  reg [BZ_D_CP_W-1:0] ctrl_cp_limit;
   wire ctrl_desc_bad;
   wire [BZ_NUSR-1:0] ctrl_st_mask;
   wire [CTRL_NCNT*BZ_SATCNT_W-1:0] ctrl_cnt_amount;
@@ -223,27 +222,11 @@ module bz_ctrl #(
                        ctrl_sel_late || ctrl_sel_irq_status || ctrl_sel_irq_enable ||
                        ctrl_sel_cnt || ctrl_sel_gamma || ctrl_sel_rho || ctrl_sel_stat;
 
-  // Push refusal for the response. This repeats the queue's range check on
-  // the staging registers, which only the access itself can write. Only a
-  // push adds to the queue and only a retire frees an entry, so the queue is
-  // full in the access cycle exactly when it is full in the setup cycle and
-  // no slot retires there.
-  always @(*) begin
-    case (ctrl_ncode_q)
-      BZ_N64:  ctrl_cp_limit = 9'd32;
-      BZ_N128: ctrl_cp_limit = 9'd64;
-      default: ctrl_cp_limit = 9'd128;
-    endcase
-  end
-
-  assign ctrl_desc_bad = (ctrl_ncode_q > BZ_N256) ||
-                         (ctrl_cp_q > ctrl_cp_limit) ||
-                         (ctrl_passes_q == {BZ_D_PASS_W{1'b0}}) ||
-                         (ctrl_passes_q > BZ_NPASS_MAX[BZ_D_PASS_W-1:0]) ||
-                         (ctrl_blocks_q == {BZ_BLK_W{1'b0}}) ||
-                         (ctrl_blocks_q > BZ_NBLK_MAX[BZ_BLK_W-1:0]) ||
-                         (ctrl_noise_q == {CTRL_NOISE_W{1'b0}});
-
+  // Push refusal for the response. The queue's range check reads only the
+  // staging registers, which only the access itself can write. Only a push
+  // adds to the queue and only a retire frees an entry, so the queue is full
+  // in the access cycle exactly when it is full in the setup cycle and no
+  // slot retires there.
   assign ctrl_full_next = ctrl_full && !ctrl_retire_ack;
 
   // Descriptor push
@@ -262,6 +245,7 @@ module bz_ctrl #(
       .ctrl_push_req(ctrl_push_req),
       .ctrl_push_desc(ctrl_push_desc),
       .ctrl_push_reject(ctrl_push_reject),
+      .ctrl_desc_bad(ctrl_desc_bad),
       .ctrl_retire_ack(ctrl_retire_ack),
       .ctrl_tail_tag(ctrl_tail_tag),
       .ctrl_retire_tag(ctrl_retire_tag),

@@ -9,6 +9,7 @@ module bz_ctrl_queue (
     ctrl_push_req,
     ctrl_push_desc,
     ctrl_push_reject,
+    ctrl_desc_bad,
     ctrl_retire_ack,
     ctrl_tail_tag,
     ctrl_retire_tag,
@@ -41,6 +42,7 @@ module bz_ctrl_queue (
   input wire ctrl_push_req;
   input wire [CTRL_REC_W-1:0] ctrl_push_desc;
   output wire ctrl_push_reject;
+  output wire ctrl_desc_bad;
   output wire ctrl_retire_ack;
   output wire [BZ_TAG_W-1:0] ctrl_tail_tag;
   output wire [BZ_TAG_W-1:0] ctrl_retire_tag;
@@ -81,7 +83,6 @@ module bz_ctrl_queue (
   wire [BZ_BLK_W-1:0] ctrl_blocks;
   wire [CTRL_NOISE_W-1:0] ctrl_noise;
   reg [BZ_D_CP_W-1:0] ctrl_cp_limit;
-  wire ctrl_desc_bad;
   wire ctrl_push_ok;
   wire ctrl_ld_ack;
   wire ctrl_in_ack;
