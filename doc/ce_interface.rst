@@ -156,7 +156,9 @@ buffer for the framer when all of the following hold:
 
 TREADY therefore falls at most four beats after the ingress has to wait. A
 packet for a slot whose descriptor is not yet queued waits in the buffer, and
-then with TREADY low, until the push. A packet that is being discarded
+then with TREADY low, until the push. When its tag is ahead by more than the
+queue holds, the queued slots in front of it are erased first, which frees the
+queue, and the packet then waits for the descriptor of its own tag. A packet that is being discarded
 leaves the buffer at one beat per cycle whatever the pilot RAMs hold. The
 framer looks at the first beat of a packet for one cycle before it takes it,
 and the buffer hides that cycle, so pilots at line rate see TREADY high
@@ -174,8 +176,8 @@ holds ``h[8g+a][u]`` with I at bits ``32a+11 .. 32a`` and Q at bits ``32a+27
 u`` of a packet of ``64N`` beats, with TLAST on the last. TUSER is the slot
 tag on every beat of the packet.
 
-Packets leave in slot order, one per slot taken by the ingress. An erased
-slot gives a one-beat packet instead: TDATA 0, TUSER the tag and TLAST high.
+Packets leave in slot order, one per slot taken by the ingress. A slot that
+the ingress erases as skipped counts as taken. An erased slot gives a one-beat packet instead: TDATA 0, TUSER the tag and TLAST high.
 The detector sees this as a packet of the wrong length, erases every block of
 that slot and counts it in its ERR_CHAN, which is the intended outcome. A masked user's beats are 0.
 
@@ -220,7 +222,7 @@ Status FIFO
 -----------
 
 The status FIFO is 4 deep and holds one entry per slot taken by the ingress,
-in slot order: ``{noise_var, tag, erased}``. For a complete slot the entry is
+skipped slots included, in slot order: ``{noise_var, tag, erased}``. For a complete slot the entry is
 pushed when its noise estimate is ready, and noise_var is in the detector's
 ``noise_var`` format (UQ14.2 LSB squared, 1 to 65535). For an erased slot the
 entry carries noise_var 0 and erased 1. STATUS shows the head entry with the

@@ -129,13 +129,22 @@ When ``T'`` is ahead, the skipped blocks are the rest of slot ``T`` and every
 block of the slots between. A packet that is ahead and then also has the wrong
 length counts once for each, so ERR_ANT grows by 2. The same holds for the
 channel stream and ERR_CHAN. A packet for a slot whose descriptor is not yet
-queued waits (TREADY low) until it is.
+queued waits (TREADY low) until it is. When its tag is ahead by more than the
+queue holds, the queue can be full, so the queued slots in front of it are
+erased first, which frees the queue, and the packet then waits for the
+descriptor of its own tag.
 
-The ingress has an input buffer of 16 beats. ``s_ant_tready`` is high when the
-internal reset has released and that buffer has room. Beats leave the buffer
-for the matched filter when the expected slot's channel is loaded (or that slot
-is erased) and a z buffer is free, so TREADY falls at most 16 beats after the
-ingress has to wait. A discarded packet is accepted at one beat per cycle.
+The block-count row is checked first. A packet with ``T' = T`` and ``b' > b``
+whose ``b'`` is not below the slot's block count is discarded through TLAST,
+ERR_ANT grows by 1 and the expected position is unchanged.
+
+The ingress has an input buffer of 16 beats. Within a packet,
+``s_ant_tready`` is high while that buffer has room. The first beat of a
+packet is held (TREADY low) until the slot at the ingress cursor has its
+channel loaded, or is erased, and a z buffer is free. TREADY is also low while
+the ingress waits for the descriptor of the next slot, so after reset no beat
+is taken before the first descriptor is pushed and its channel has loaded. A
+discarded packet is accepted at one beat per cycle.
 
 Channel-estimate stream
 -----------------------
@@ -153,6 +162,9 @@ its slot: every block of the slot is then emitted as erased, the rest of the
 packet is discarded through TLAST and ERR_CHAN grows by 1. A packet whose tag
 is ahead erases the slots it skipped (ERR_CHAN + 1) and loads the slot of its
 tag. A packet whose tag is behind is discarded through TLAST (ERR_CHAN + 1).
+A packet whose slot is not yet queued waits as on the antenna stream, and one
+whose tag is ahead by more than the queue holds first erases the queued slots
+in front of it.
 
 ``s_chn_tready`` is high when the internal reset has released, a queued
 descriptor is waiting for its channel, the H^H plane it will write has been
@@ -298,7 +310,9 @@ Register map
 APB4 with 32-bit data and byte addresses. Accesses complete with no wait state
 once the internal reset has released. PSTRB and PPROT are ignored. A read or
 write of an address not listed returns PSLVERR with PRDATA 0 and changes
-nothing. A write to a read-only register is ignored without error.
+nothing. A write to a read-only register is ignored without error. A read of
+a write-only register returns 0 without error. Bits that the table does not
+name read as 0.
 
 =========== ============= ======= ==============================================
 Offset      Name          Access  Contents
@@ -371,6 +385,27 @@ Writing 1 to a bit of IRQ_STATUS clears it. When hardware sets a bit in the
 cycle in which software clears it, the bit stays set. ``irq`` is the OR of
 ``IRQ_STATUS & IRQ_ENABLE`` and follows a change of either register one cycle
 later.
+
+Where requests meet
+-------------------
+
+APB carries one access at a time, so two software requests never meet. A push
+is decided by the queue level in its setup cycle, because only a push adds an
+entry and only a retiring slot frees one.
+
+====================================== ==========================================
+Requests                               Outcome
+====================================== ==========================================
+push on a full queue, a slot retires   the push is accepted and the pushed slot
+in the push's setup cycle              gets the next tag
+push on a full queue, a slot retires   the push is refused with PSLVERR
+in the push's access cycle or later    (ERR_DESC + 1, DESC_ERR)
+====================================== ==========================================
+
+A retirement is counted in SLOTS_DONE and sets the SLOT_DONE bit of
+IRQ_STATUS at the end of its cycle, so a read whose setup phase is in a later
+cycle shows it. A push whose setup cycle follows that read is therefore never
+refused for a full queue on account of that slot.
 
 Reset
 -----

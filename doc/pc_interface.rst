@@ -93,8 +93,8 @@ that beta steps read. A commit applies from the first beta step that starts
 after it. A commit written while a beta step runs, or in the cycle one
 starts, is held and copied at that step's end, and LIMIT_STATE[0] reads 1
 until then. A second commit while one is held simply refreshes the copy
-with the pending table at the time of the copy. A write of 0 to LIMIT[a] is
-refused with PSLVERR, leaves the entry unchanged and adds one to ERR_DESC.
+with the pending table at the time of the copy. A write to LIMIT[a] whose
+bits 15:0 are 0 is refused with PSLVERR, leaves the entry unchanged and adds one to ERR_DESC.
 Both tables reset to 0xFFFF.
 
 Channel stream
@@ -361,8 +361,9 @@ is empty after reset.
 Performance
 -----------
 
-With symbols at line rate, one block every ``(N + N/8) x 15.625`` cycles, a
-ready sink and a channel source that is always valid:
+With symbols at line rate, one block every ``(N + N/8) x 15.625`` cycles with
+its N beats spread evenly over that period, a ready sink and a channel source
+that is always valid:
 
 * beta is ready within 1,500 cycles of the slot's last channel beat,
 * a block's last antenna beat leaves within 150 cycles of its last symbol
