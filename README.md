@@ -33,7 +33,8 @@ power limits (`bz_pc_top`, see Downlink precoder).
   with no extra memory.
 - Matched filter with 64 complex MACs per cycle and a Gram engine with one
   rank-1 update per cycle. G in block floating point with one exponent per
-  subcarrier, three slot buffers, two H^H planes of eight banks.
+  subcarrier, three slot buffers, two H^H planes of eight banks (twice the
+  3.1 Mbit of the requirements, see the known issues).
 - Subcarrier solver: loaded LDL^H without square roots, reciprocals by table
   and one Newton step, pivot floor, substitutions, residual and gamma terms,
   one subcarrier every four cycles. Per-pass scalars in 10 cycles with one
@@ -198,6 +199,7 @@ unplaced report does not. The report times the constraints as written.
 | Cells, registers | 1,399,275, 262,040 |
 | Area | 554,548 um2, of which about 350,000 um2 in macros |
 | Memory macros | 180 |
+| SRAM in macros | 8,371,520 bits (8.37 Mbit): H^H planes 6,389,760, G buffers 909,312, sequencer buffers 704,512, transform delay lines and input buffer 266,240, LLR FIFO 101,696 |
 
 These figures are of the RTL at commit e3edafb, before the H^H read was
 registered at the channel unit's ports. `make synth-unit` gave every unit a
@@ -678,6 +680,7 @@ run by hand with `GL_PC_SMOKE_CASE`.
 | Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
 | Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
 | Precoder layouts not all clean or from the final RTL | `make pnr-pc_load` misses setup by 114.5 ps at WC on input port paths only, in its second attempt: `s_chn_tuser` goes through the tag compare into the capture enable of the 1,536-bit row register, so the beat needs a register at the unit's input (one more cycle of latency, no throughput). `make pnr-pc_inv` was laid out only from 513db15, where it missed setup by 305.7 ps on the A grant path through the unit, which the final RTL registers. `make equiv-pc_ant` has no result, because its routed netlist was lost before the run (the layout passed). `make budget-check` was not run again after the last precoder layouts. |
+| H^H held in two planes, 6.3 Mbit against 3.1 Mbit | The central build holds two H^H planes of eight banks of 2,048 x 192 bits, 6,291,456 bits of H^H in 80 fakeram7_2048x39 macros (6,389,760 bits of macro capacity, about 271,000 um2), where the requirements give 3.1 Mbit, one plane. The second plane, 40 macros and about 135,500 um2, lets the next slot's channel load while the last blocks of the slot before still pass the matched filter, so the channel stream is held only until the slot two before has cleared it. With one plane the load would start only after the previous slot's last block, and at N = 256 it takes 16,404 cycles, about 3.6 block periods in which the antenna stream would be held at every slot boundary, against the target of no input backpressure over back-to-back slots. One plane at line rate needs the loader to write each subcarrier's H^H right behind the matched filter's last read of it, which was not built. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
