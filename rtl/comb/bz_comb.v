@@ -27,6 +27,8 @@ module bz_comb (
     ctrl_in_plane,
     ctrl_in_gbuf,
     comb_in_done,
+    ctrl_tail_tag,
+    ctrl_queue_nblk,
     ctrl_late_timeout,
     comb_ev_late,
     comb_ev_frame,
@@ -82,6 +84,8 @@ module bz_comb (
   input wire ctrl_in_plane;
   input wire [COMB_GBUF_W-1:0] ctrl_in_gbuf;
   output reg comb_in_done;
+  input wire [BZ_TAG_W-1:0] ctrl_tail_tag;
+  input wire [BZ_QDEPTH*BZ_BLK_W-1:0] ctrl_queue_nblk;
   input wire [BZ_CNT_W-1:0] ctrl_late_timeout;
   output reg [BZ_NRU-1:0] comb_ev_late;
   output reg [BZ_NRU-1:0] comb_ev_frame;
@@ -164,7 +168,8 @@ module bz_comb (
           .lane_in_open(comb_in_open),
           .lane_in_tag(comb_in_tag_q),
           .lane_in_blk(comb_in_blk_q),
-          .lane_in_nblk(comb_in_nblk),
+          .lane_tail_tag(ctrl_tail_tag),
+          .lane_queue_nblk(ctrl_queue_nblk),
           .lane_pop(comb_lane_pop[gr]),
           .lane_drop(comb_lane_drop[gr]),
           .lane_g_hit(comb_lane_g_hit[gr]),

@@ -44,6 +44,7 @@ localparam integer COMB_GBUF_W = 2;
 localparam [COMB_GBUF_W-1:0] COMB_GBUF_LAST = 2'd2;
 localparam integer COMB_ZBUF_W = 2;
 localparam integer COMB_PEND_W = 3;
+localparam integer COMB_QIDX_W = 2;
 
 localparam [1:0] COMB_LD_IDLE = 2'd0;
 localparam [1:0] COMB_LD_OPEN = 2'd1;

@@ -1,8 +1,10 @@
 // One radio-unit stream of the combiner: skew FIFO, frame position and
 // header classification. A header at the head is compared with the loader
-// and ingress cursors. Frames that are behind either cursor, or carry an
-// unknown kind or block, are discarded through TLAST by the lane itself;
-// the combiner pops the others in lockstep or asks the lane to drop them.
+// and ingress cursors, and a z header's block with the block count of the
+// queued slot that its tag names. Frames that are behind either cursor, or
+// carry an unknown kind or block, are discarded through TLAST by the lane
+// itself. The combiner pops the others in lockstep or asks the lane to drop
+// them.
 module bz_comb_lane (
     clk,
     rst_n,
@@ -15,7 +17,8 @@ module bz_comb_lane (
     lane_in_open,
     lane_in_tag,
     lane_in_blk,
-    lane_in_nblk,
+    lane_tail_tag,
+    lane_queue_nblk,
     lane_pop,
     lane_drop,
     lane_g_hit,
@@ -44,7 +47,8 @@ module bz_comb_lane (
   input wire lane_in_open;
   input wire [BZ_TAG_W-1:0] lane_in_tag;
   input wire [BZ_BLK_W-1:0] lane_in_blk;
-  input wire [BZ_BLK_W-1:0] lane_in_nblk;
+  input wire [BZ_TAG_W-1:0] lane_tail_tag;
+  input wire [BZ_QDEPTH*BZ_BLK_W-1:0] lane_queue_nblk;
   input wire lane_pop;
   input wire lane_drop;
   output wire lane_g_hit;
@@ -138,24 +142,31 @@ module bz_comb_lane (
   wire lane_in_behind = lane_in_diff[BZ_TAG_W-1];
   wire lane_in_ahead = !lane_in_equal && !lane_in_behind;
 
-  wire lane_blk_valid = (lane_blk < lane_in_nblk);
+  // Block count of the slot that the tag names. The tail is one past the
+  // newest slot, and every entry up to four behind it still holds its own
+  // slot's record. Older tags are behind the ingress cursor and stale anyway.
+  wire [BZ_TAG_W-1:0] lane_tail_diff = lane_tail_tag - lane_tag;
+  wire lane_queued = (lane_tail_diff != {BZ_TAG_W{1'b0}}) &&
+      (lane_tail_diff <= BZ_QDEPTH[BZ_TAG_W-1:0]);
+  wire [BZ_BLK_W-1:0] lane_tag_nblk = lane_queue_nblk[lane_tag[COMB_QIDX_W-1:0]*BZ_BLK_W+:BZ_BLK_W];
+  wire lane_blk_valid = (lane_blk < lane_tag_nblk);
 
-  // Classification against the cursors
+  // Classification against the cursors. A z header with a block beyond its
+  // slot's count is a framing error before it can count as a later frame.
   wire lane_g_stale = lane_kind_g && lane_ld_behind;
   wire lane_z_stale = lane_kind_z && (lane_in_behind ||
       (lane_in_equal && (lane_blk < lane_in_blk)));
-  wire lane_z_bad = lane_kind_z && lane_in_open && lane_in_equal &&
-      (lane_blk >= lane_in_blk) && !lane_blk_valid;
+  wire lane_z_bad = lane_kind_z && !lane_z_stale && lane_queued && !lane_blk_valid;
   wire lane_kind_bad = !lane_kind_g && !lane_kind_z;
 
   assign lane_g_hit = lane_hdr && lane_kind_g && lane_ld_open && lane_ld_equal;
   assign lane_g_past = lane_hdr && lane_ld_open &&
-      ((lane_kind_g && lane_ld_ahead) || (lane_kind_z && !lane_ld_behind));
+      ((lane_kind_g && lane_ld_ahead) || (lane_kind_z && !lane_ld_behind && !lane_z_bad));
   assign lane_z_hit = lane_hdr && lane_kind_z && lane_in_open && lane_in_equal &&
       (lane_blk == lane_in_blk);
   // A G frame of a later slot follows every z frame of the ingress slot
   assign lane_z_past = lane_hdr && lane_in_open && ((lane_kind_g && lane_in_ahead) ||
-      (lane_kind_z && (lane_in_ahead || (lane_in_equal && (lane_blk > lane_in_blk) && lane_blk_valid))));
+      (lane_kind_z && !lane_z_bad && (lane_in_ahead || (lane_in_equal && (lane_blk > lane_in_blk)))));
   assign lane_head = lane_hdr;
 
   assign lane_bad = lane_hdr && (lane_kind_bad || lane_z_bad);

@@ -45,7 +45,9 @@ module bz_ctrl #(
     dm_ev_sat,
     comb_ev_late,
     comb_ev_frame,
-    ctrl_late_timeout
+    ctrl_late_timeout,
+    ctrl_tail_tag,
+    ctrl_queue_nblk
 );
 
   `include "bz_defs.vh"
@@ -97,6 +99,8 @@ module bz_ctrl #(
   input wire [BZ_NRU-1:0] comb_ev_late;
   input wire [BZ_NRU-1:0] comb_ev_frame;
   output wire [CTRL_LATE_W-1:0] ctrl_late_timeout;
+  output wire [BZ_TAG_W-1:0] ctrl_tail_tag;
+  output wire [BZ_QDEPTH*BZ_BLK_W-1:0] ctrl_queue_nblk;
 
   // Staging, timeout and interrupt registers
   reg [CTRL_NCODE_W-1:0] ctrl_ncode_q;
@@ -147,7 +151,6 @@ module bz_ctrl #(
   wire ctrl_push_req;
   wire ctrl_push_reject;
   wire ctrl_retire_ack;
-  wire [BZ_TAG_W-1:0] ctrl_tail_tag;
   wire [BZ_TAG_W-1:0] ctrl_retire_tag;
   wire [CTRL_QUEUE_LEVEL_W-1:0] ctrl_level;
   wire ctrl_full;
@@ -253,6 +256,7 @@ module bz_ctrl #(
       .ctrl_full(ctrl_full),
       .ctrl_look_idx(seq_st_tag[CTRL_QIDX_W-1:0]),
       .ctrl_look_mask(ctrl_st_mask),
+      .ctrl_queue_nblk(ctrl_queue_nblk),
       .ctrl_ld_valid(ctrl_ld_valid),
       .ctrl_ld_desc(ctrl_ld_desc),
       .chan_ld_done(chan_ld_done),

@@ -17,6 +17,7 @@ module bz_ctrl_queue (
     ctrl_full,
     ctrl_look_idx,
     ctrl_look_mask,
+    ctrl_queue_nblk,
     ctrl_ld_valid,
     ctrl_ld_desc,
     chan_ld_done,
@@ -50,6 +51,7 @@ module bz_ctrl_queue (
   output wire ctrl_full;
   input wire [CTRL_QIDX_W-1:0] ctrl_look_idx;
   output wire [BZ_NUSR-1:0] ctrl_look_mask;
+  output wire [BZ_QDEPTH*BZ_BLK_W-1:0] ctrl_queue_nblk;
 
   output wire ctrl_ld_valid;
   output wire [BZ_DESC_W-1:0] ctrl_ld_desc;
@@ -183,6 +185,15 @@ module bz_ctrl_queue (
 
   // User mask of a queued slot, by the low bits of its tag
   assign ctrl_look_mask = ctrl_rec_q[ctrl_look_idx][BZ_D_MASK_LSB+:BZ_NUSR];
+
+  // Block count of every entry, by ring index
+  genvar gq;
+
+  generate
+    for (gq = 0; gq < BZ_QDEPTH; gq = gq + 1) begin : g_nblk
+      assign ctrl_queue_nblk[gq*BZ_BLK_W+:BZ_BLK_W] = ctrl_rec_q[gq][BZ_D_NBLK_LSB+:BZ_BLK_W];
+    end
+  endgenerate
 
   assign ctrl_tail_tag = ctrl_tail_q;
   assign ctrl_retire_tag = ctrl_retire_q;

@@ -98,8 +98,11 @@ module bz_central_top (
   wire [BZ_NUSR-1:0] sol_ev_pivot;
   wire [BZ_NUSR*BZ_SATCNT_W-1:0] dm_ev_sat;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the combiner of the distributed build uses the timeout
+  // Only the combiner of the distributed build uses the timeout and the
+  // queue's tail and block counts
   wire [BZ_CNT_W-1:0] ctrl_late_timeout;
+  wire [BZ_TAG_W-1:0] ctrl_tail_tag;
+  wire [BZ_QDEPTH*BZ_BLK_W-1:0] ctrl_queue_nblk;
   // verilator lint_on UNUSEDSIGNAL
 
   // Channel unit and matched filter
@@ -245,7 +248,9 @@ module bz_central_top (
       .dm_ev_sat        (dm_ev_sat),
       .comb_ev_late     ({BZ_NRU{1'b0}}),
       .comb_ev_frame    ({BZ_NRU{1'b0}}),
-      .ctrl_late_timeout(ctrl_late_timeout)
+      .ctrl_late_timeout(ctrl_late_timeout),
+      .ctrl_tail_tag    (ctrl_tail_tag),
+      .ctrl_queue_nblk  (ctrl_queue_nblk)
   );
 
   bz_chan u_chan (

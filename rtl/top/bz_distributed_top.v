@@ -75,6 +75,8 @@ module bz_distributed_top (
   wire [1:0] ctrl_in_gbuf;
   wire comb_in_done;
   wire seq_rt_done;
+  wire [BZ_TAG_W-1:0] ctrl_tail_tag;
+  wire [BZ_QDEPTH*BZ_BLK_W-1:0] ctrl_queue_nblk;
 
   // Status and events
   wire seq_st_valid;
@@ -232,7 +234,9 @@ module bz_distributed_top (
       .dm_ev_sat        (dm_ev_sat),
       .comb_ev_late     (comb_ev_late),
       .comb_ev_frame    (comb_ev_frame),
-      .ctrl_late_timeout(ctrl_late_timeout)
+      .ctrl_late_timeout(ctrl_late_timeout),
+      .ctrl_tail_tag    (ctrl_tail_tag),
+      .ctrl_queue_nblk  (ctrl_queue_nblk)
   );
 
   bz_comb u_comb (
@@ -254,6 +258,8 @@ module bz_distributed_top (
       .ctrl_in_plane       (ctrl_in_plane),
       .ctrl_in_gbuf        (ctrl_in_gbuf),
       .comb_in_done        (comb_in_done),
+      .ctrl_tail_tag       (ctrl_tail_tag),
+      .ctrl_queue_nblk     (ctrl_queue_nblk),
       .ctrl_late_timeout   (ctrl_late_timeout),
       .comb_ev_late        (comb_ev_late),
       .comb_ev_frame       (comb_ev_frame),
