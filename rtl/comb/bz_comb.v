@@ -214,19 +214,22 @@ module bz_comb (
   // header from a unit that skipped ahead must not open a frame, or the units
   // still on time would be counted late for it.
   //
-  // The next frame is awaited once a unit has reached or passed it, or once at
-  // most one unit is not absent, since that unit alone can then be late.
+  // The next frame is awaited once a unit has reached or passed it, or once
+  // exactly one unit is not absent, since that unit alone can then be late.
+  // With all four absent no unit can be late yet, so the frame waits for a
+  // header.
   wire [BZ_NRU-1:0] comb_present = ~comb_absent_q;
-  wire comb_few_present = ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
+  wire comb_one_present = (comb_present != {BZ_NRU{1'b0}}) &&
+      ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
   wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
-  wire comb_z_cand = comb_in_open && ((|(comb_lane_z_hit | comb_lane_z_past)) || comb_few_present);
-  wire comb_g_cand = comb_g_next && ((|(comb_lane_g_hit | comb_lane_g_past)) || comb_few_present);
+  wire comb_z_cand = comb_in_open && ((|(comb_lane_z_hit | comb_lane_z_past)) || comb_one_present);
+  wire comb_g_cand = comb_g_next && ((|(comb_lane_g_hit | comb_lane_g_past)) || comb_one_present);
   wire [BZ_NRU-1:0] comb_hit = comb_al_kind_z_q ? comb_lane_z_hit : comb_lane_g_hit;
   wire [BZ_NRU-1:0] comb_past = comb_al_kind_z_q ? comb_lane_z_past : comb_lane_g_past;
   wire comb_all_hit = &comb_hit;
 
   // Timer start. A unit that shows the frame starts it at once. A unit ahead,
-  // or at most one unit not absent, starts it only while no lane is
+  // or exactly one unit not absent, starts it only while no lane is
   // discarding, because a unit may still be draining a frame that a late unit
   // skipped, and in any case once a whole G frame's time has passed. Once
   // started the timer runs until the frame starts or is erased, so a unit
@@ -244,12 +247,12 @@ module bz_comb (
   wire comb_any_past = |comb_past;
   wire comb_discarding = |comb_lane_discarding;
   wire comb_timer_go = comb_go_q || (comb_al_timer_q != {BZ_CNT_W{1'b0}}) || (|comb_hit) ||
-      ((comb_any_past || comb_few_present) && !comb_discarding) || comb_aged_q;
+      ((comb_any_past || comb_one_present) && !comb_discarding) || comb_aged_q;
 
   // The same start, seen in the idle cycle that opens the wait
   wire comb_idle_go = comb_z_cand ?
-      ((|comb_lane_z_hit) || (((|comb_lane_z_past) || comb_few_present) && !comb_discarding)) :
-      ((|comb_lane_g_hit) || (((|comb_lane_g_past) || comb_few_present) && !comb_discarding));
+      ((|comb_lane_z_hit) || (((|comb_lane_z_past) || comb_one_present) && !comb_discarding)) :
+      ((|comb_lane_g_hit) || (((|comb_lane_g_past) || comb_one_present) && !comb_discarding));
 
   // A lane that shows a later frame will never send this one, and an absent
   // lane is not waited for, so once every lane is one of these or shows the
@@ -374,7 +377,7 @@ module bz_comb (
       if (!comb_al_wait) begin
         comb_age_q  <= {COMB_AGE_W{1'b0}};
         comb_aged_q <= 1'b0;
-      end else if (comb_any_past || comb_few_present || (comb_age_q != {COMB_AGE_W{1'b0}})) begin
+      end else if (comb_any_past || comb_one_present || (comb_age_q != {COMB_AGE_W{1'b0}})) begin
         if (!comb_aged_q) begin
           comb_age_q <= comb_age_q + 1'b1;
         end
