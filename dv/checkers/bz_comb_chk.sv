@@ -31,11 +31,15 @@ module bz_comb_chk (
     comb_blk_zbuf,
     lane_pop,
     lane_head,
+    lane_data,
     al_wait,
     al_kind_z,
     absent,
     in_open,
     in_tag,
+    in_blk,
+    tail_tag,
+    queue_nblk,
     ld_state,
     ld_tag,
     ld_claim,
@@ -92,11 +96,15 @@ module bz_comb_chk (
   input logic [COMB_ZBUF_W-1:0] comb_blk_zbuf;
   input logic [BZ_NRU-1:0] lane_pop;
   input logic [BZ_NRU-1:0] lane_head;
+  input logic [BZ_NRU*BZ_RU_W-1:0] lane_data;
   input logic al_wait;
   input logic al_kind_z;
   input logic [BZ_NRU-1:0] absent;
   input logic in_open;
   input logic [BZ_TAG_W-1:0] in_tag;
+  input logic [BZ_BLK_W-1:0] in_blk;
+  input logic [BZ_TAG_W-1:0] tail_tag;
+  input logic [BZ_QDEPTH*BZ_BLK_W-1:0] queue_nblk;
   input logic [1:0] ld_state;
   input logic [BZ_TAG_W-1:0] ld_tag;
   input logic ld_claim;
@@ -177,10 +185,10 @@ module bz_comb_chk (
       al_wait |-> (al_kind_z ? in_open : !in_open && ld_state == COMB_LD_OPEN && ld_tag == in_tag));
 
   // Progress. The next frame is awaited from the first cycle in which a unit
-  // shows it or a later one, or in which at most one unit is not absent. It
+  // shows it or a later one, or in which exactly one unit is not absent. It
   // starts or is erased within 18N + 1 + LATE_TIMEOUT + 3 cycles of that
   // cycle, and within LATE_TIMEOUT + 2 cycles of the first cycle in which a
-  // unit shows it, or a unit shows a later one or at most one unit is not
+  // unit shows it, or a unit shows a later one or exactly one unit is not
   // absent while no lane discards. Cycles in which the sequencer holds back a
   // z buffer or a context slot are not counted. A started frame beats or ends
   // within LATE_TIMEOUT + 1 cycles of its last beat.
@@ -209,7 +217,7 @@ module bz_comb_chk (
   assign waiting = al_wait || (!al_pay && (in_open || g_next));
   assign shows = kind_z ? lane_z_hit : lane_g_hit;
   assign ahead = kind_z ? lane_z_past : lane_g_past;
-  assign alone = (present & (present - 1'b1)) == '0;
+  assign alone = present != '0 && (present & (present - 1'b1)) == '0;
   assign awaited = waiting && ((|(shows | ahead)) || alone);
   assign quick = waiting && ((|shows) || (((|ahead) || alone) && !(|lane_discarding)));
   assign held = al_wait && al_kind_z &&
@@ -256,6 +264,35 @@ module bz_comb_chk (
 
   a_absent_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) (absent & $past(lane_head)) == '0);
+
+  // With all four units absent no frame is awaited until a header shows
+  a_wait_present :
+  assert property (@(posedge clk) disable iff (!rst_n) al_wait |-> absent != '1);
+
+  // A z header whose block is not below the block count of the queued slot
+  // that its tag names, at or after the ingress slot, is a framing error and
+  // never the awaited or a later frame
+  for (genvar r = 0; r < BZ_NRU; r++) begin : g_frame
+    logic [BZ_TAG_W-1:0] tag;
+    logic [BZ_BLK_W-1:0] blk;
+    logic [BZ_TAG_W-1:0] from_in;
+    logic [BZ_TAG_W-1:0] to_tail;
+    logic stale;
+    logic over;
+
+    assign tag = lane_data[r*BZ_RU_W+BZ_RU_TAG_LSB+:BZ_TAG_W];
+    assign blk = lane_data[r*BZ_RU_W+BZ_RU_BLK_LSB+:BZ_BLK_W];
+    assign from_in = tag - in_tag;
+    assign to_tail = tail_tag - tag;
+    assign stale = from_in[BZ_TAG_W-1] || (from_in == '0 && blk < in_blk);
+    assign over = lane_head[r] && lane_data[r*BZ_RU_W+:2] == BZ_RU_KIND_Z && !stale &&
+        to_tail != '0 && to_tail <= BZ_QDEPTH && blk >= queue_nblk[tag[1:0]*BZ_BLK_W+:BZ_BLK_W];
+
+    a_bad_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        over |-> !(lane_g_hit[r] || lane_g_past[r] || lane_z_hit[r] || lane_z_past[r]) ##1
+        comb_ev_frame[r]);
+  end
 
   // Loader
   a_ld_tag :
@@ -353,11 +390,15 @@ bind bz_comb bz_comb_chk u_bz_comb_chk (
     .comb_blk_zbuf(comb_blk_zbuf),
     .lane_pop(comb_lane_pop),
     .lane_head(comb_lane_head),
+    .lane_data(comb_lane_data),
     .al_wait(comb_al_wait),
     .al_kind_z(comb_al_kind_z_q),
     .absent(comb_absent_q),
     .in_open(comb_in_open),
     .in_tag(comb_in_tag_q),
+    .in_blk(comb_in_blk_q),
+    .tail_tag(ctrl_tail_tag),
+    .queue_nblk(ctrl_queue_nblk),
     .ld_state(comb_ld_state_q),
     .ld_tag(comb_ld_tag_q),
     .ld_claim(comb_ld_claim),

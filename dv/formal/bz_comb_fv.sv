@@ -167,6 +167,8 @@ module bz_comb_fv (
       .ctrl_in_plane(1'b0),
       .ctrl_in_gbuf(in_gbuf),
       .comb_in_done(in_done),
+      .ctrl_tail_tag(tail_q),
+      .ctrl_queue_nblk({BZ_QDEPTH{nblk_q}}),
       .ctrl_late_timeout({{(BZ_CNT_W - 2) {1'b0}}, timeout_q}),
       .comb_ev_late(ev_late),
       .comb_ev_frame(ev_frame),
@@ -197,8 +199,8 @@ module bz_comb_fv (
   );
 
   // The next frame is awaited from the first cycle in which a unit shows it
-  // or a later one, or in which at most one unit is not absent. The quick
-  // count starts when a unit shows it, or a unit shows a later one or at most
+  // or a later one, or in which exactly one unit is not absent. The quick
+  // count starts when a unit shows it, or a unit shows a later one or exactly
   // one unit is not absent while no lane discards. Cycles in which the
   // sequencer holds back a z buffer or a context slot do not count.
   localparam integer AGE_MAX = 18 * 64 + 1;
@@ -225,7 +227,7 @@ module bz_comb_fv (
       (al_state == COMB_AL_IDLE && (dut.comb_in_open || g_next));
   assign shows = kind_z ? dut.comb_lane_z_hit : dut.comb_lane_g_hit;
   assign ahead = kind_z ? dut.comb_lane_z_past : dut.comb_lane_g_past;
-  assign alone = (present & (present - 1'b1)) == '0;
+  assign alone = present != '0 && (present & (present - 1'b1)) == '0;
   assign awaited = waiting && ((|(shows | ahead)) || alone);
   assign quick = waiting && ((|shows) || (((|ahead) || alone) && !(|dut.comb_lane_discarding)));
   assign held = (al_state == COMB_AL_WAIT) && dut.comb_al_kind_z_q &&
@@ -254,6 +256,7 @@ module bz_comb_fv (
 
   always_comb begin
     if (rst_n && started) begin
+      assert (al_state != COMB_AL_WAIT || present != '0);
       assert (al_state != COMB_AL_WAIT || wait_q <= AGE_MAX + timeout_q + 3);
       assert (al_state != COMB_AL_WAIT || quick_q <= timeout_q + 2);
       assert (al_state != COMB_AL_PAY || stall_q <= timeout_q);
