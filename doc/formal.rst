@@ -42,7 +42,7 @@ bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full    prove
                                           k-induction 6
 bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full    proved, 2 s
 bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full    proved, 62 s
-bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 23 s
+bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 43 s
 ======================= ================= ======================== ======= ================
 
 Forty cycles are enough for skipped and short frames, discards, erasures and
@@ -112,8 +112,10 @@ An awaited frame starts or is erased within      bz_comb          ``a_wait_progr
 stalls not counted
 It does so within LATE_TIMEOUT + 2 cycles of a   bz_comb          ``a_wait_quick``
 unit showing it, of a unit showing a later one
-while no lane discards, or of at most one unit
+while no lane discards, or of exactly one unit
 not being absent
+No frame is awaited while all four units are     bz_comb          ``a_wait_present``
+absent
 A started frame beats or ends within             bz_comb          ``a_pay_progress``
 LATE_TIMEOUT + 1 cycles of its last beat
 ================================================ ================ ==========================================
@@ -181,9 +183,9 @@ bz_seq               The demapper never reads and writes one sbar bank in the sa
 bz_seq               The IDFT pops only issued subcarriers.
 bz_demap_fifo        The demapper never sends more beats than the FIFO holds (1,280).
 bz_comb              The descriptor queue holds up to four slots, hands the loader and
-                     the ingress the next slot in order and moves on the combiner's
-                     done pulses. Every slot has N = 64, one or two blocks and the same
-                     user mask and erase flag.
+                     the ingress the next slot in order, moves on the combiner's done
+                     pulses and shows its tail tag. Every slot has N = 64, one or two
+                     blocks and the same user mask and erase flag.
 bz_comb              LATE_TIMEOUT is constant, 0 to 3.
 bz_comb              The normalize path writes each subcarrier 6 cycles after it
                      enters.
@@ -223,6 +225,8 @@ bz_demap_fifo     read pointer wraps one word early              pointer range
 bz_comb           timer starts only when a unit shows the        quick wait bound,
                   awaited frame itself                           step 7
 bz_comb           a payload gap is never late                    payload bound, step 7
+bz_comb           all four units absent taken as one unit        no wait with all
+                  present                                        absent, step 10
 ================= ============================================== ==================
 
 Channel estimator

@@ -246,35 +246,38 @@ The combiner awaits one frame at a time, the next in queue order. The frame's
 timer starts in the first cycle in which one of these holds:
 
 * some unit shows a header of that frame at the head of its skew FIFO,
-* some unit shows a header of a later frame, or at most one unit is not
+* some unit shows a header of a later frame, or exactly one unit is not
   marked absent, and no unit is discarding a frame,
 * ``18N + 1`` cycles have passed since a header of a later frame first showed
-  or since at most one unit was not absent, which is the longest a discard
+  or since exactly one unit was not absent, which is the longest a discard
   lasts at line rate.
 
 Once started, the timer runs until the frame starts or is erased. The hold
 during a discard keeps units that are still draining a frame of a skipped
 slot from being counted late when another unit comes back early, or when the
-others are absent. A unit is
-marked absent when a frame is erased while no header is at the head of its
-skew FIFO, and the mark clears as soon as one is. When all four units are
-absent, nothing is waited for and each frame is erased as soon as it is
-awaited.
+others are absent. A unit is marked absent when a frame is erased while no
+header is at the head of its skew FIFO, and the mark clears as soon as one
+is. When all four units are absent, the awaited frame waits for a header,
+and its timer starts only when some unit shows a header of it or of a later
+frame.
 
 The next frame in queue order is awaited within 8 cycles of the end or
 erasure of the frame before it, once its slot is queued. The combiner starts
 or erases the awaited frame within ``18N + 1 + LATE_TIMEOUT + 3`` cycles of
 the first cycle in which it is awaited and a unit shows a header of it or of a
-later frame, or at most one unit is not absent, whatever the units send. When the first or second condition starts
-the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
-of that cycle. Cycles in which the sequencer holds back a z buffer or a block
-context are not counted. After the frame has started, each beat follows the
-previous one within LATE_TIMEOUT + 1 cycles, or the frame is erased. Units
-must send their frames in the same order.
+later frame, or exactly one unit is not absent, whatever the units send. When
+the first or second condition starts the timer, the frame starts or is erased
+within LATE_TIMEOUT + 2 cycles of that cycle. Cycles in which the sequencer
+holds back a z buffer or a block context are not counted. After the frame has
+started, each beat follows the previous one within LATE_TIMEOUT + 1 cycles, or
+the frame is erased. Units must send their frames in the same order.
 
 A header of an unknown kind, or of a z frame whose block index is not below
-the slot's block count, counts as a framing error of that unit and its frame is
-discarded through TLAST. No block is erased for it.
+the block count of the slot that its tag names (the awaited slot or a later
+queued one), counts as a framing error of that unit (RU_FRAME[r] + 1). The
+frame is discarded through TLAST before it can count as a later frame, so it
+erases no block and makes no unit late. A frame whose tag is behind the
+awaited slot is discarded as stale and is not counted.
 
 A frame whose length does not match its kind and N is a framing error:
 RU_FRAME[r] + 1, the stream resynchronizes at TLAST, and the frame's block is

@@ -93,6 +93,10 @@ ctrl_in_gbuf                  2
 mf_in_done                    1      pulse: the slot's last block has left the
                                      matched filter (the ingress cursor advances)
 seq_rt_done                   1      pulse: the oldest slot retires
+ctrl_tail_tag                 4      tag of the next slot to be pushed
+                                     (distributed build)
+ctrl_queue_nblk               4x4    block count of each entry, entry i at
+                                     [4i+3:4i] (distributed build)
 ============================= ====== ==============================================
 
 Status and events into ``bz_ctrl``:
@@ -179,11 +183,14 @@ front end and of the matched filter. Each radio unit has a lane
 lane compares the header at its head with two cursors, the loader's slot for G
 frames and the ingress slot and block for z frames, and reports whether it
 shows the awaited frame (hit), a later one (past), or one to discard by
-itself. A frame is awaited from the first cycle in which a lane shows it or a
-later one, or in which at most one unit is not marked absent. The alignment
-then waits, popping all four lanes in lockstep once they all show the frame,
-or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
-a later frame or is absent. The timer starts under the rules of the interface
+itself. A z header is checked against the block count of the queued slot that
+its tag names, which the lane picks from the queue's four entries by the low
+tag bits. A tag is taken as queued when it is one to four slots behind the
+queue's tail, and older tags are already stale. A frame is awaited from the
+first cycle in which a lane shows it or a later one, or in which exactly one
+unit is not marked absent. The alignment then waits, popping all four lanes
+in lockstep once they all show the frame, or erasing it when the timer
+reaches LATE_TIMEOUT or when every lane shows it, a later frame or is absent. The timer starts under the rules of the interface
 specification. Its hold during a discard looks at each lane's discard flag,
 and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
 and payload-gap counters are compared on their next values, so the expiry
