@@ -271,7 +271,21 @@ module bz_comb_chk (
 
   // A z header whose block is not below the block count of the queued slot
   // that its tag names, at or after the ingress slot, is a framing error and
-  // never the awaited or a later frame
+  // never the awaited or a later frame. The combiner sees the queue one cycle
+  // late.
+  logic [BZ_TAG_W-1:0] tail_tag_q;
+  logic [BZ_QDEPTH*BZ_BLK_W-1:0] queue_nblk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_tag_q   <= '0;
+      queue_nblk_q <= '0;
+    end else begin
+      tail_tag_q   <= tail_tag;
+      queue_nblk_q <= queue_nblk;
+    end
+  end
+
   for (genvar r = 0; r < BZ_NRU; r++) begin : g_frame
     logic [BZ_TAG_W-1:0] tag;
     logic [BZ_BLK_W-1:0] blk;
@@ -283,10 +297,10 @@ module bz_comb_chk (
     assign tag = lane_data[r*BZ_RU_W+BZ_RU_TAG_LSB+:BZ_TAG_W];
     assign blk = lane_data[r*BZ_RU_W+BZ_RU_BLK_LSB+:BZ_BLK_W];
     assign from_in = tag - in_tag;
-    assign to_tail = tail_tag - tag;
+    assign to_tail = tail_tag_q - tag;
     assign stale = from_in[BZ_TAG_W-1] || (from_in == '0 && blk < in_blk);
     assign over = lane_head[r] && lane_data[r*BZ_RU_W+:2] == BZ_RU_KIND_Z && !stale &&
-        to_tail != '0 && to_tail <= BZ_QDEPTH && blk >= queue_nblk[tag[1:0]*BZ_BLK_W+:BZ_BLK_W];
+        to_tail != '0 && to_tail <= BZ_QDEPTH && blk >= queue_nblk_q[tag[1:0]*BZ_BLK_W+:BZ_BLK_W];
 
     a_bad_block :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -140,6 +140,22 @@ module bz_comb (
   wire [BZ_BLK_W-1:0] comb_in_nblk = comb_in_nblk_q;
   wire comb_in_last_blk = (comb_in_blk_q == comb_in_nblk - 1'b1);
 
+  // Queue tail and block counts, registered so that no path from the control
+  // unit reaches the lane classification. A push shows a cycle later, still
+  // before the loader can open the slot.
+  reg [BZ_TAG_W-1:0] comb_tail_tag_q;
+  reg [BZ_QDEPTH*BZ_BLK_W-1:0] comb_queue_nblk_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_tail_tag_q   <= {BZ_TAG_W{1'b0}};
+      comb_queue_nblk_q <= {(BZ_QDEPTH * BZ_BLK_W) {1'b0}};
+    end else begin
+      comb_tail_tag_q   <= ctrl_tail_tag;
+      comb_queue_nblk_q <= ctrl_queue_nblk;
+    end
+  end
+
   // Lanes
   reg [BZ_NRU-1:0] comb_lane_pop;
   reg [BZ_NRU-1:0] comb_lane_drop;
@@ -168,8 +184,8 @@ module bz_comb (
           .lane_in_open(comb_in_open),
           .lane_in_tag(comb_in_tag_q),
           .lane_in_blk(comb_in_blk_q),
-          .lane_tail_tag(ctrl_tail_tag),
-          .lane_queue_nblk(ctrl_queue_nblk),
+          .lane_tail_tag(comb_tail_tag_q),
+          .lane_queue_nblk(comb_queue_nblk_q),
           .lane_pop(comb_lane_pop[gr]),
           .lane_drop(comb_lane_drop[gr]),
           .lane_g_hit(comb_lane_g_hit[gr]),
