@@ -42,7 +42,7 @@ bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full    prove
                                           k-induction 6
 bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full    proved, 2 s
 bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full    proved, 62 s
-bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 43 s
+bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 15 s
 ======================= ================= ======================== ======= ================
 
 Forty cycles are enough for skipped and short frames, discards, erasures and

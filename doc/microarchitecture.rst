@@ -186,7 +186,9 @@ shows the awaited frame (hit), a later one (past), or one to discard by
 itself. A z header is checked against the block count of the queued slot that
 its tag names, which the lane picks from the queue's four entries by the low
 tag bits. A tag is taken as queued when it is one to four slots behind the
-queue's tail, and older tags are already stale. A frame is awaited from the
+queue's tail, and older tags are already stale. The combiner registers the
+tail and the block counts, so a push reaches the lanes one cycle later, which
+is still before the loader can open the slot. A frame is awaited from the
 first cycle in which a lane shows it or a later one, or in which exactly one
 unit is not marked absent. The alignment then waits, popping all four lanes
 in lockstep once they all show the frame, or erasing it when the timer
