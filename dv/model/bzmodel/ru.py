@@ -352,13 +352,19 @@ def run(pushes, streams, late=()):
     erased_blocks = set()
     frame_log = []
 
-    def header_ok(frame, si):
+    # A header is checked against the slot its tag names from the awaited
+    # slot si on. A tag behind si makes the frame stale, whatever its block.
+    def classify(frame, si):
         if frame.kind not in (KIND_G, KIND_Z):
-            return False
-        if frame.kind == KIND_Z:
-            tag_slot = next((i for i in range(si, len(slots)) if slots[i].tag == frame.head["tag"]), si)
-            return frame.head["blk"] < slots[tag_slot].nblk
-        return True
+            return "bad"
+        tag_slot = next((i for i in range(si, len(slots)) if slots[i].tag == frame.head["tag"]), None)
+        if tag_slot is None:
+            if any(slots[i].tag == frame.head["tag"] for i in range(si)):
+                return "stale"
+            raise tlm.CaseError("unit {} frame {} names no queued slot".format(frame.unit, frame.index))
+        if frame.kind == KIND_Z and frame.head["blk"] >= slots[tag_slot].nblk:
+            return "bad"
+        return position[frame.key()]
 
     for pos, (kind, tag, blk, si) in enumerate(order):
         desc = slots[si]
@@ -366,15 +372,13 @@ def run(pushes, streams, late=()):
         for r in range(NRU):
             while head[r] < len(frames[r]):
                 frame = frames[r][head[r]]
-                if not header_ok(frame, si):
+                where = classify(frame, si)
+                if where == "bad":
                     bump("RU_FRAME{}".format(r))
                     frame_log.append((r, frame.index, "bad header"))
                     head[r] += 1
                     continue
-                where = position.get(frame.key())
-                if where is None:
-                    raise tlm.CaseError("unit {} frame {} names no queued slot".format(r, frame.index))
-                if where < pos:
+                if where == "stale" or where < pos:
                     frame_log.append((r, frame.index, "stale, discarded"))
                     head[r] += 1
                     continue
@@ -411,9 +415,8 @@ def run(pushes, streams, late=()):
 
     for r in range(NRU):
         for frame in frames[r][head[r]:]:
-            where = position.get(frame.key()) if header_ok(frame, len(slots) - 1) else None
-            if where is None:
-                raise tlm.CaseError("unit {} frame {} after the last slot".format(r, frame.index))
+            if classify(frame, len(slots) - 1) == "bad":
+                raise tlm.CaseError("unit {} frame {} has a bad header after the last slot".format(r, frame.index))
             frame_log.append((r, frame.index, "stale, discarded"))
 
     # blocks in order, with detection per slot

@@ -282,6 +282,34 @@ def test_every_unit_misses_the_first_frame():
         assert nxt.gate[:2] == (3, ("g", 2, 0))
 
 
+def _two_slots(faults):
+    case = dict(seed=10, defaults=dict(n=64, cp=8, passes=1, blocks=3, mask=255, mod=0, snr_db=10),
+                slots=[{}, {"blocks": 1}], ru=dict(gap_pct=0), ru_faults=faults)
+    _, _, _, _, _, res, _ = gen_ru.build(case)
+    return res
+
+
+@pytest.mark.parametrize("slot, tag, blk", [(0, 0, 3), (0, 0, 9), (0, 1, 1), (1, 1, 4)])
+def test_block_index_checked_against_the_tagged_slot(slot, tag, blk):
+    # The awaited slot has 3 blocks and the next one 1 block
+    res = _two_slots([dict(unit=2, slot=slot, frame="g", kind="bad_header", header_kind=1, tag=tag, blk=blk,
+                           beats=1)])
+    assert [res.counters["RU_FRAME%d" % r] for r in range(ru.NRU)] == [0, 0, 1, 0]
+    assert [res.counters["RU_LATE%d" % r] for r in range(ru.NRU)] == [0, 0, 0, 0]
+    assert not any(b["erased"] for b in res.blocks)
+
+
+@pytest.mark.parametrize("blk", [2, 9])
+def test_stale_frame_is_no_framing_error(blk):
+    # A z header of the slot before the awaited one is stale, even with a
+    # block index that is not below either slot's block count
+    res = _two_slots([dict(unit=1, slot=1, frame=0, kind="bad_header", header_kind=1, tag=0, blk=blk)])
+    assert (1, 5, "stale, discarded") in res.frame_log
+    assert sum(res.counters["RU_FRAME%d" % r] for r in range(ru.NRU)) == 0
+    assert sum(res.counters["RU_LATE%d" % r] for r in range(ru.NRU)) == 0
+    assert not any(b["erased"] for b in res.blocks)
+
+
 def _timing(tmp_path, case):
     slots, data, pushes, units, streams, res, opts = gen_ru.build(case)
     gen_ru.write(str(tmp_path), slots, pushes, units, streams, res, opts, case)
