@@ -62,6 +62,7 @@ class UnitFrame:
         self.gate = None
         self.late = False
         self.dribble = None
+        self.release = -1
 
 
 def find_frame(frames, key):
@@ -127,6 +128,8 @@ def apply_faults(units, faults, rng, timeout, skew, jitter):
             frame.late = True
             if not 0 <= frame.stall_after < len(frame.words) - 2:
                 raise ValueError("stall must stop inside the payload, before its last beat")
+        elif kind == "release":
+            frame.release = int(fault["cycle"])
         elif kind == "counted_late":
             frame.late = True
         elif kind == "dribble":
@@ -142,7 +145,7 @@ def apply_faults(units, faults, rng, timeout, skew, jitter):
             frame.dribble = (every, cycles, tail)
         elif kind == "bad_header":
             beats = int(fault.get("beats", 8))
-            tag = frame.words[0] >> 4 & 0xF
+            tag = int(fault.get("tag", frame.words[0] >> 4 & 0xF))
             head = ru.header(int(fault.get("header_kind", 2)), tag, int(fault.get("blk", 0)), 0)
             junk = [int(w) for w in rng.integers(0, 1 << 63, beats, dtype=np.uint64)]
             bogus = UnitFrame(("bad", r, i), [head] + junk, 0)
@@ -257,6 +260,7 @@ def cycle_limit(units, res, opts):
     total = 20000
     for r in range(ru.NRU):
         cycles = sum(len(f.words) + f.delay + f.stall_cycles + (f.gate[3] if f.gate else 0) for f in units[r])
+        cycles += max([f.release for f in units[r]] + [0])
         total = max(total, 20000 + 2 * cycles)
     for blk in res.blocks:
         desc = res.slots[blk["slot"]]
@@ -283,7 +287,7 @@ def bound_lines(case, res, opts):
     measures it from the first header of the named frame or a later one, the
     frame being awaited by then. The case lets the timer start either only
     18N + 1 cycles after that header ("hold") or at the header ("show").
-    "rise" measures it from the rise before, when at most one unit is present
+    "rise" measures it from the rise before, when exactly one unit is present
     from the cycle after that erase. The frame may go sooner, when the units
     that are present have all shown it, unless the case gives the least wait
     as "timeout" (the timer starts at once) or "hold" (the timer starts only
@@ -361,6 +365,10 @@ def write(outdir, slots, pushes, units, streams, res, opts, case):
                     q, key, edge, guard = tail
                     gate = (q, [fr.key for fr in units[q]].index(key), edge, guard)
                 f.write("dribble %d %d %d %d %d %d %d %d\n" % ((r, j, every, cycles) + gate))
+        for r in range(ru.NRU):
+            for j, frame in enumerate(units[r]):
+                if frame.release >= 0:
+                    f.write("release %d %d %d\n" % (r, j, frame.release))
         for line in bound_lines(case, res, opts):
             f.write(line + "\n")
 

@@ -345,6 +345,17 @@ module bz_tbd;
             default: $fatal(1, "[tbd] dribble of unit %0d in %s", unit, path);
           endcase
         end
+        "release": begin
+          if (words.size() != 4) $fatal(1, "[tbd] malformed release line in %s: %s", path, line);
+          unit = words[1].atoi();
+          case (unit)
+            0: u_ru0.set_release(words[2].atoi(), words[3].atoi());
+            1: u_ru1.set_release(words[2].atoi(), words[3].atoi());
+            2: u_ru2.set_release(words[2].atoi(), words[3].atoi());
+            3: u_ru3.set_release(words[2].atoi(), words[3].atoi());
+            default: $fatal(1, "[tbd] release of unit %0d in %s", unit, path);
+          endcase
+        end
         "bound_header": begin
           if (words.size() != 7) $fatal(1, "[tbd] malformed bound line in %s: %s", path, line);
           bound_order.push_back(frame_order(words[1].atoi(), words[2].atoi(), words[3].atoi()));

@@ -185,6 +185,14 @@ module bz_tbd_ru_src #(
     tail_cycles[frame] = guard;
   endtask
 
+  // A released header waits until the given cycle after the start.
+  task automatic set_release(input int frame, input int cycle);
+    if (frame < 0 || frame >= frame_first.size())
+      $fatal(1, "[ru%0d] release names frame %0d of %0d", UNIT, frame, frame_first.size());
+    frame_release[frame] = cycle;
+    frame_spread[frame]  = 0;
+  endtask
+
   function automatic int frame_length(input int frame);
     if (frame + 1 < frame_first.size()) return frame_first[frame+1] - frame_first[frame];
     return beat_data.size() - frame_first[frame];
