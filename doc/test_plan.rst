@@ -156,9 +156,16 @@ a later frame, so that only the ``18N + 1``
 rule starts the awaited frame's timer
 the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
 the ports                                       ``dist_three_absent_hold``,
-                                                ``dist_three_absent_flush``
+                                                ``dist_three_absent_flush``, ``dist_all_absent``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
+every unit marked absent, then all four         ``dist_all_absent``, ``dist_all_absent_gap``,
+sending the next slots together                 ``dist_three_absent_flush``
+z header whose block index is not below the     ``dist_bad_index_now``, ``dist_bad_index_later``,
+block count of the slot its tag names, in the   ``dist_counts``, model tests
+awaited or a later slot
+z header of an earlier slot with any block      model tests
+index, discarded as stale
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
 subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
 differing between units
@@ -200,8 +207,15 @@ unit is never counted late. In ``dist_three_absent_flush`` the fourth unit
 dribbles that discard for longer than ``18N + 1`` cycles and LATE_TIMEOUT
 together. The fallback then starts the timer, the next frame must be erased
 ``18N + 1 + LATE_TIMEOUT`` to ``8 + 18N + 1 + LATE_TIMEOUT + 3`` cycles after
-the G frame, the fourth
-unit is marked absent as well, and every queued frame is erased at once.
+the G frame, and the fourth unit is marked absent as well. With all four units
+absent the next frame waits for a header, so the fourth unit is late only for
+that one frame, the three others for each frame of the slot, and the next slot
+is combined. In ``dist_all_absent`` every unit is marked absent long before the
+units send the next slot, and the awaited frame must be erased within
+LATE_TIMEOUT + 2 cycles (plus the 6 port cycles) of their first header.
+``dist_all_absent_gap`` reaches the same state through a z frame that the last
+present unit holds back for three timeouts, and its late header, being stale by
+then, must not start the timer.
 
 Cover points
 ------------
