@@ -164,7 +164,7 @@ sending the next slots together                 ``dist_three_absent_flush``
 z header whose block index is not below the     ``dist_bad_index_now``, ``dist_bad_index_later``,
 block count of the slot its tag names, in the   ``dist_counts``, model tests
 awaited or a later slot
-z header of an earlier slot with any block      model tests
+z header of an earlier slot with any block      ``dist_bad_index_stale``, model tests
 index, discarded as stale
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
 subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
