@@ -94,7 +94,8 @@ test-top-quick:
 CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1 \
 	back_to_back@1 sink_hold@1 status_full@1 desc_refused@1 reset_mid@1 \
 	pil_early_tlast@1 pil_missing_tlast@1 pil_b_without_a@1 pil_a_again@1 \
-	pil_block2@1 pil_tag_behind@1 pil_tag_ahead@1 pil_skip_bad_a@1 random_1@1
+	pil_block2@1 pil_tag_behind@1 pil_tag_ahead@1 pil_skip_bad_a@1 random_1@1 \
+	reset_short_1@1 reset_short_2@1
 
 .PHONY: test-ce-quick
 test-ce-quick:

@@ -240,6 +240,7 @@ class Case:
             status_entries=sum(1 for line in self.model.status if line != "reset"),
             estimate_saturations=sum(sum(r.sat) for r in results),
             zeroed_taps=sum(r.zeroed for r in results),
+            power_reset_edges=int(self.case.get("power_reset_edges", 0)),
         )
 
 

@@ -120,6 +120,7 @@ module bz_ce_tb;
   int      cycle_limit = 0;
   int      idle_limit = 200000;
   int      reset_start = -1;
+  int      power_reset_edges = 0;
   int      max_latency = 0;
   int      max_noise_latency = 0;
   int      max_pil_stall = -1;
@@ -532,6 +533,7 @@ module bz_ce_tb;
     // sees no falling edge and takes its reset value only at the first clock
     // edge, so the assertions wait until that edge has passed.
     $assertoff(0, u_dut);
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     #0.1 rst_n = 1'b0;
     @(posedge clk);
     #0.1 $asserton(0, u_dut);
@@ -561,8 +563,16 @@ module bz_ce_tb;
         u_sb.stat_expected_total(), seed, sink_mode);
     if (cycle_limit <= 0) check(0, "no cycle limit in meta.json");
 
-    repeat (10) @(posedge clk);
-    @(posedge clk);
+    // A short power-up reset is held low across exactly that many rising
+    // edges, the first of them the edge above.
+    if (power_reset_edges > 0) begin
+      repeat (power_reset_edges - 1) @(posedge clk);
+      $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
+               power_reset_edges);
+    end else begin
+      repeat (10) @(posedge clk);
+      @(posedge clk);
+    end
     #0.3 rst_n = 1'b1;
     cycle = 0;
     idle_cycles = 0;

@@ -15,13 +15,16 @@ CE_FAIL_FAST ?=
 # Every case runs once with the sink of its meta.json. A run is CASE@SEED, or
 # CASE@SEED@SINK to force the sink (random, ready). The extra runs take the
 # reset case through all three release offsets (the seed modulo 3) and give
-# other cases the other sink.
+# other cases the other sink. The short power-up resets run from eight
+# starting states each, because a flop left out of the reset shows only on
+# some of them.
 ifndef CE_CASES
 CE_CASES := $(sort $(basename $(notdir $(wildcard $(CE_TB_CASE_SRC)/*.json))))
 endif
 CE_SEED ?= 1
 CE_EXTRA_RUNS ?= reset_mid@2@random reset_mid@3@ready smoke@2@random status_full@2@random \
-	sink_hold@2@ready back_to_back@2@ready pil_tag_ahead@2@random tag_wrap@2@random random_3@2@random
+	sink_hold@2@ready back_to_back@2@ready pil_tag_ahead@2@random tag_wrap@2@random random_3@2@random \
+	$(foreach s,2 3 4 5 6 7 8,reset_short_1@$(s) reset_short_2@$(s))
 CE_RUNS ?= $(foreach c,$(CE_CASES),$(c)@$(CE_SEED)) \
 	$(foreach r,$(CE_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(CE_CASES)),$(r)))
 
@@ -57,8 +60,11 @@ ce_meta = $$($(PYTHON) -c "import json; m = json.load(open('$(CE_TB_CASES_DIR)/$
 ce_cycle_limit = $(call ce_meta,int(m['cycle_limit']),0)
 ce_sink = $(or $(ce_sink_forced),$(call ce_meta,m.get('sink') or m.get('sink_mode') or 'random',random))
 
+ce_power_reset = $(call ce_meta,int(m.get('power_reset_edges', 0)),0)
+
 ce_run_args = +case_dir=$(CE_TB_CASES_DIR)/$(ce_case) +case=$(ce_case) +sink=$(ce_sink) \
-	+seed=$(ce_seed) +cycle_limit=$(ce_cycle_limit) $(if $(ce_sink_forced),,$(CE_TB_ARGS_$(ce_case)))
+	+seed=$(ce_seed) +cycle_limit=$(ce_cycle_limit) +power_reset_edges=$(ce_power_reset) \
+	$(if $(ce_sink_forced),,$(CE_TB_ARGS_$(ce_case)))
 
 # One simulation from a random initial state. The run passes when the
 # simulator exits 0 and the testbench printed its PASSED line.
