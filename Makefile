@@ -104,7 +104,7 @@ test-ce-quick:
 # A quick subset of the precoder's top-level runs, for its mutants
 PC_QUICK_RUNS := every_n@1 mask_change@1 alpha_zero@1 limits_close@1 limits_commit@1 chn_short@1 \
 	chn_tags@1 sym_blocks@1 sym_tags@1 early_end_held@1 status_full@1 desc_refused@1 regs@1 \
-	reset_mid@1 out_sat@1 mixed@1
+	reset_mid@1 out_sat@1 mixed@1 chn_ahead_4@1 chn_ahead_5@1 chn_ahead_6@1 reset_short_1@1 reset_short_2@1
 
 .PHONY: test-pc-quick
 test-pc-quick:

@@ -415,6 +415,7 @@ class Case:
             out_sat=sum(r.out_sat for r in results),
             step_downs=sum(r.prep.beta["steps"] for r in results if r.prep is not None),
             counters={name: self.model.counters[F.COUNTERS[REGS[name]]] for name in COUNTER_NAMES},
+            power_reset_edges=int(self.case.get("power_reset_edges", 0)),
         )
 
 

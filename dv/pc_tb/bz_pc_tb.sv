@@ -170,6 +170,7 @@ module bz_pc_tb;
   int      cycle_limit = 0;
   int      idle_limit = 200000;
   int      reset_start = -1;
+  int      power_reset_edges = 0;
   int      max_beta_latency = 0;
   int      max_ant_latency = 0;
   int      max_sym_stall = -1;
@@ -921,6 +922,7 @@ module bz_pc_tb;
     // sees no falling edge and takes its reset value only at the first clock
     // edge, so the assertions wait until that edge has passed.
     $assertoff(0, u_dut);
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     #0.1 rst_n = 1'b0;
     @(posedge clk);
     #0.1 $asserton(0, u_dut);
@@ -964,8 +966,16 @@ module bz_pc_tb;
     check(u_sb.power_known || u_sb.loaded_expected() == 0,
           "no power figures from the model, so the beta bound cannot be checked");
 
-    repeat (10) @(posedge clk);
-    @(posedge clk);
+    // A short power-up reset is held low across exactly that many rising
+    // edges, the first of them the edge above.
+    if (power_reset_edges > 0) begin
+      repeat (power_reset_edges - 1) @(posedge clk);
+      $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
+               power_reset_edges);
+    end else begin
+      repeat (10) @(posedge clk);
+      @(posedge clk);
+    end
     #0.3 rst_n = 1'b1;
     cycle = 0;
     idle_cycles = 0;

@@ -24,14 +24,17 @@ PC_TB_DEFINES := $(if $(PC_TB_BETA_BUSY),+define+PC_TB_BETA_BUSY=$(PC_TB_BETA_BU
 # is CASE@SEED, CASE@SEED@SINK (ready, random, stretch) or
 # CASE@SEED@SINK@SYMBOLS (paced, burst). The extra runs take the reset case
 # through all three release offsets (the seed modulo 3) and give other cases
-# the other sinks and bursty symbols.
+# the other sinks and bursty symbols. The short power-up resets run from
+# eight starting states each, because a flop left out of the reset shows only
+# on some of them.
 ifndef PC_CASES
 PC_CASES := $(sort $(basename $(notdir $(wildcard $(PC_TB_CASE_SRC)/*.json))))
 endif
 PC_SEED ?= 1
 PC_EXTRA_RUNS ?= reset_mid@2@random reset_mid@3@ready mixed@2@stretch@burst mixed@3@random@burst \
 	every_n@2@random@burst sink_hold_block@2@stretch tag_wrap@2@random@burst mask_change@2@stretch \
-	mixed_long@2@stretch@burst mixed_damage@3@random@burst early_end_held@2@random limits_commit@2@random
+	mixed_long@2@stretch@burst mixed_damage@3@random@burst early_end_held@2@random limits_commit@2@random \
+	$(foreach s,2 3 4 5 6 7 8,reset_short_1@$(s) reset_short_2@$(s))
 PC_RUNS ?= $(foreach c,$(PC_CASES),$(c)@$(PC_SEED)) \
 	$(foreach r,$(PC_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(PC_CASES)),$(r)))
 
@@ -63,8 +66,11 @@ pc_sym = $(or $(pc_sym_forced),$(call pc_meta,m.get('sym_mode') or 'paced',paced
 # A forced burst or random sink stretches the run, so its cycle limit grows.
 pc_limit_factor = $(if $(or $(pc_sink_forced),$(pc_sym_forced)),3,1)
 
+pc_power_reset = $(call pc_meta,int(m.get('power_reset_edges', 0)),0)
+
 pc_run_args = +case_dir=$(PC_TB_CASES_DIR)/$(pc_case) +case=$(pc_case) +sink=$(pc_sink) \
 	+sym=$(pc_sym) +seed=$(pc_seed) +cycle_limit=$$(( $(pc_cycle_limit) * $(pc_limit_factor) )) \
+	+power_reset_edges=$(pc_power_reset) \
 	$(if $(pc_sink_forced),,$(PC_TB_ARGS_$(pc_case))) $(PC_TB_DEFINES)
 
 # One simulation from a random initial state. The run passes when the

@@ -84,6 +84,7 @@ class Precoder:
         self.chn_beats = []
         self.sym_beats = []
         self.chn_mode = "idle"
+        self.chn_ahead = False
         self.sym_mode = "idle"
         self.chn_words = []
         self.sym_words = []
@@ -261,12 +262,18 @@ class Precoder:
         if distance >= 8:
             self.count("err_chn")
             return "discard"
-        if len(self.queue) < distance + 1:
-            return None
-        if distance:
+        if distance and not self.chn_ahead:
             self.count("err_chn")
-            for _ in range(distance):
-                self._erase_taken(self._take(erased=True))
+            self.chn_ahead = True
+
+        # A packet ahead erases the queued slots in front of it at once, so
+        # the queue frees, and erases the rest as their descriptors arrive.
+        while distance and self.queue:
+            self._erase_taken(self._take(erased=True))
+            distance -= 1
+        if distance or not self.queue:
+            return None
+        self.chn_ahead = False
         self.chn_slot = self._take(erased=False)
         return "collect"
 

@@ -132,9 +132,29 @@ def test_chn_tag_ahead_and_behind():
 def test_chn_ahead_waits_for_its_descriptor():
     model = fresh(1)
     send_chn(model, 1)
-    assert model.status == [] and not model.idle()
+    assert [(s.tag, s.erased) for s in model.status] == [(0, 1)] and not model.idle()
+    assert reg(model, F.R_QUEUE) == 0x10 and reg(model, F.R_ERR_CHN) == 1
     push(model)
     assert [(s.tag, s.erased) for s in model.slots] == [(0, True), (1, False)] and model.idle()
+
+
+@pytest.mark.parametrize("tag", [4, 5, 6])
+def test_chn_ahead_of_a_full_queue(tag):
+    model = fresh(4, blocks=1)
+    assert push(model) == 1
+    send_chn(model, tag)
+    assert [(s.tag, s.erased) for s in model.status] == [(t, 1) for t in range(4)]
+    assert reg(model, F.R_QUEUE) == 0x40 and reg(model, F.R_ERR_CHN) == 1
+    for _ in range(4, tag + 1):
+        assert push(model) == 0
+    assert [(s.tag, s.erased) for s in model.slots] == [(t, t < tag) for t in range(tag + 1)]
+    assert reg(model, F.R_ERR_CHN) == 1 and reg(model, F.R_QUEUE) == (tag + 1) << 4
+    for t in range(tag + 1):
+        send_sym(model, t, 0)
+    pk = packets(model)
+    assert [p[0] for p in pk] == [t << 4 for t in range(tag + 1)]
+    assert [all(p[1]) for p in pk] == [t < tag for t in range(tag + 1)]
+    assert model.idle()
 
 
 def test_sym_block_index_ahead_behind_and_past_count():
