@@ -78,6 +78,18 @@ that is, extended over R when it starts before R and without a wait state
 after. The pilot beat must be held until the block takes it, and the rest of
 the case must match the model.
 
+Short power-up reset
+--------------------
+
+Every other case holds the power-up reset low across twelve rising edges. The
+cases ``reset_short_1`` and ``reset_short_2`` set ``power_reset_edges``, so
+the testbench drops ``rst_n`` 0.1 ns after time zero and releases it 0.3 ns
+after the first or the second rising edge. Nothing else happens before the
+release, and one normal slot follows it. Every bound checker is active from
+the first edge on, and none may fire. A flop that relies on its initial value
+or on a long reset shows only on some starting states, so both cases also run
+from seeds 2 to 8.
+
 Runs
 ----
 
@@ -85,8 +97,8 @@ Runs
 each once from a random initial state with the sink of its ``meta.json``. A
 run is named ``CASE@SEED``, or ``CASE@SEED@SINK`` when the sink is forced. The
 extra runs of ``CE_EXTRA_RUNS`` in ``dv/ce_tb/tb.mk`` repeat some cases with
-the other sink and other seeds, and take ``reset_mid`` through all three
-release offsets. Every run leaves ``build/ce_tb/runs/RUN.log`` and
+the other sink and other seeds, take ``reset_mid`` through all three
+release offsets and the short power-up resets through eight seeds. Every run leaves ``build/ce_tb/runs/RUN.log`` and
 ``RUN.result``, and the target fails when any run fails.
 ``make test-ce-top-verilator`` runs the same on a Verilator build, which is
 the one that measures coverage.
@@ -145,6 +157,8 @@ sink_hold            sink held through a whole output phase while two more
                      slots' pilots arrive
 reset_mid            reset with a slot's pilots and two slots' outputs in
                      flight, then a new run from tag 0
+reset_short_1, _2    power-up reset held low across one or two rising edges
+                     from a random state, then one slot
 random_1             random legal slots at N = 64
 random_2             random legal slots at N = 64 and 128, random sink
 random_3             random legal slots at every N

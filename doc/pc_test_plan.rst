@@ -60,6 +60,10 @@ model's accumulators: every antenna must meet ``bm^2 acc[a] 2^z <= P[a]``,
 the limiting antenna must be the one cross-multiplication picks, and it must
 be loaded to 98 % of its limit or more. Every run starts the block from a
 random initial state with every checker bound, and has a cycle watchdog.
+The power-up reset is held low across twelve rising edges, or as many as the
+case's ``power_reset_edges`` gives. The short ones catch a flop that relies
+on its initial value or on a long reset, which shows only on some starting
+states, so those cases run from eight seeds.
 
 A commit at the start of a beta step needs the step's first cycle, which is
 not seen at the ports, and whose distance from the slot's last channel beat
@@ -73,7 +77,8 @@ A run passes when the simulator exits 0 and the testbench prints
 ``case NAME: PASSED``. ``make test-pc-top`` runs every case once with the
 sink and symbol pacing of its ``meta.json`` and the extra runs of
 ``PC_EXTRA_RUNS``, which give cases the other sinks and bursty symbols and
-take ``reset_mid`` through its release offsets. ``make measure-pc-perf`` runs
+take ``reset_mid`` through its release offsets and the short power-up
+resets through seeds 2 to 8. ``make measure-pc-perf`` runs
 the line-rate cases of ``dv/tests/cases/pc/perf`` and judges the targets of
 the interface specification (section Performance).
 
@@ -99,6 +104,11 @@ chn_short            a short channel packet while the next channel waits, and
                      a long one
 chn_erase            the estimator's one-beat erase packet
 chn_tags             channel tag ahead (two slots erased) and behind
+chn_ahead_4, _5, _6  a channel packet of tag 4, 5 or 6 offered while the
+                     queue holds tags 0 to 3: the four slots are erased at
+                     once, which frees the queue, the later slots in front
+                     are erased as they are pushed, and the packet loads its
+                     own slot, with ERR_CHN at 1
 sym_tags             symbol tag ahead ends a slot early, tag behind discarded
 sym_blocks           block index ahead and behind, a block at or past the
                      block count, short and long blocks
@@ -118,6 +128,8 @@ regs                 the register map, reset values, unlisted addresses,
                      counter clears, IRQ_ENABLE and the interrupt line
 reset_mid            reset in mid-slot, then an APB access and a beat on each
                      stream in the first cycle after reset ends
+reset_short_1, _2    power-up reset held low across one or two rising edges,
+                     then one slot, from eight starting states each
 mixed                random slots drawn on the seed
 mixed_long           sixteen random slots at every N with up to six blocks,
                      limits spread over 10 dB, three descriptors ahead
