@@ -126,7 +126,8 @@ beat ``64N``                                     through TLAST, ERR_CHN + 1
 
 The estimator's erase packet (one beat, TLAST high) is a packet of the wrong
 length and erases its slot, which is the intended outcome. A packet that is
-ahead waits until the descriptor of its tag is queued.
+ahead first has the queued slots in front of it erased, which frees the queue,
+and then waits until the descriptor of its own tag is queued.
 
 ``s_chn_tready`` is high when the internal reset has released, a descriptor
 is queued for the packet's slot, a plane pair is free and the inverse can

@@ -82,14 +82,17 @@ ld_desc_take          1    pop the head (one per cycle at most), from a
 ===================== ==== ================================================
 
 The loader pops the head in the cycle after it has taken the descriptor, and
-makes no decision on the queue head or level in the cycle of a pop, when they
-are one entry stale. Control decides a push in the APB setup phase from the
+makes no decision on the queue head in the cycle of a pop, when it is one
+entry stale. Control decides a push in the APB setup phase from the
 level and the pop of that cycle, so a take in the access cycle never changes
 it.
 
-The loader checks that an ahead tag ``T'`` has its descriptor queued
-(``ctl_desc_level`` at least ``(T' - T) mod 16 + 1``) before it erases the
-skipped slots one pop every other cycle.
+A packet whose tag ``T'`` is ahead puts the loader into its skip state at
+once. The loader erases the slots ``T`` up to ``T' - 1`` one pop every other
+cycle as their descriptors reach the head, and then goes back to the head
+state, where the packet waits for the descriptor of ``T'``. The skip does not
+wait for that descriptor first, because with a full queue it could never be
+pushed. The loader does not use ``ctl_desc_level``.
 
 The loader looks at the first beat of a channel packet for one cycle before
 it takes or discards it, so ``s_chn_tready`` comes from a register and a

@@ -95,7 +95,9 @@ module bz_pc_load (
   // Descriptor queue head
   input wire ctl_desc_valid;
   input wire [PC_DESC_W-1:0] ctl_desc;
+  // verilator lint_off UNUSEDSIGNAL
   input wire [LD_LEVEL_W-1:0] ctl_desc_level;
+  // verilator lint_on UNUSEDSIGNAL
   output wire ld_desc_take;
 
   // Gram words and tokens to the inverse
@@ -175,9 +177,8 @@ module bz_pc_load (
   wire ld_tag_equal = (ld_tag_diff == {PC_TAG_W{1'b0}});
   wire ld_tag_behind = ld_tag_diff[PC_TAG_W-1];
   wire ld_tag_ahead = !ld_tag_equal && !ld_tag_behind;
-  wire ld_ahead_queued = ({1'b0, ctl_desc_level} > ld_tag_diff);
 
-  // The queue head and level are stale in the cycle of a registered pop,
+  // The queue head is stale in the cycle of a registered pop,
   // so the framer makes no decision on them in that cycle
   reg ld_desc_take_q;
   wire ld_desc_fresh = ctl_desc_valid && !ld_desc_take_q;
@@ -247,8 +248,9 @@ module bz_pc_load (
   wire ld_loaded = ld_load_beat && s_chn_tlast && ld_at_last;
   wire ld_erase = ld_load_beat && (s_chn_tlast != ld_at_last);
   wire ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
-  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued &&
-      !ld_desc_take_q;
+  // A skip does not wait for the descriptor of the packet's tag, because a
+  // full queue of the slots in front would never let it be pushed
+  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && !ld_desc_take_q;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
