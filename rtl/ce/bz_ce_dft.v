@@ -210,11 +210,15 @@ module bz_ce_dft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_valid_s1 <= 1'b0;
+      dft_first_s1 <= 1'b0;
+      dft_keep_s1 <= 1'b0;
       dft_rd_en_s1 <= 1'b0;
       dft_last_rd_s1 <= 1'b0;
       dft_tap_release <= 1'b0;
     end else begin
       dft_valid_s1 <= dft_run_q;
+      dft_first_s1 <= dft_run_q && (dft_t_q == {CE_IDX_W{1'b0}});
+      dft_keep_s1 <= dft_keep_s0;
       dft_rd_en_s1 <= dft_rd_s0;
       dft_last_rd_s1 <= dft_last_rd_s0;
       dft_tap_release <= dft_last_rd_s1 || dft_take_erased;
@@ -222,8 +226,6 @@ module bz_ce_dft (
   end
 
   always @(posedge clk) begin
-    dft_first_s1 <= dft_run_q && (dft_t_q == {CE_IDX_W{1'b0}});
-    dft_keep_s1 <= dft_keep_s0;
     dft_rd_addr_s1 <= dft_base_q + {{(CE_TAP_ADDR_W - CE_IDX_W) {1'b0}}, dft_t_q};
   end
 
@@ -257,14 +259,13 @@ module bz_ce_dft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_valid_q <= 5'd0;
+      dft_first_q <= 5'd0;
+      dft_keep_q <= 4'd0;
     end else begin
       dft_valid_q <= {dft_valid_q[5:2], dft_valid_s1};
+      dft_first_q <= {dft_first_q[5:2], dft_first_s1};
+      dft_keep_q <= {dft_keep_q[4:2], dft_keep_s1};
     end
-  end
-
-  always @(posedge clk) begin
-    dft_first_q <= {dft_first_q[5:2], dft_first_s1};
-    dft_keep_q  <= {dft_keep_q[4:2], dft_keep_s1};
   end
 
   // Tap power, threshold and transform input
@@ -350,9 +351,15 @@ module bz_ce_dft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_valid_o1 <= 1'b0;
+      dft_index_o1 <= {CE_IDX_W{1'b0}};
+      dft_frame_o1 <= {FRAME_W{1'b0}};
       dft_next_frame_q <= {FRAME_W{1'b0}};
     end else begin
       dft_valid_o1 <= fft_out_valid[0];
+      dft_index_o1 <= fft_out_index[CE_IDX_W-1:0];
+      if (fft_out_valid[0] && fft_out_first[0]) begin
+        dft_frame_o1 <= dft_next_frame_q;
+      end
       if (dft_take) begin
         dft_next_frame_q <= {FRAME_W{1'b0}};
       end else if (fft_out_valid[0] && fft_out_first[0]) begin
@@ -362,11 +369,7 @@ module bz_ce_dft (
   end
 
   always @(posedge clk) begin
-    dft_index_o1 <= fft_out_index[CE_IDX_W-1:0];
     dft_x_o1 <= fft_out_data;
-    if (fft_out_valid[0] && fft_out_first[0]) begin
-      dft_frame_o1 <= dft_next_frame_q;
-    end
   end
 
   // Rounding and saturation
@@ -378,13 +381,11 @@ module bz_ce_dft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dft_valid_o2 <= 1'b0;
+      dft_addr_o2 <= {CE_OUT_ADDR_W{1'b0}};
     end else begin
       dft_valid_o2 <= dft_valid_o1;
+      dft_addr_o2 <= {dft_bitrev(dft_index_o1, dft_ncode), dft_frame_o1};
     end
-  end
-
-  always @(posedge clk) begin
-    dft_addr_o2 <= {dft_bitrev(dft_index_o1, dft_ncode), dft_frame_o1};
   end
 
   generate
