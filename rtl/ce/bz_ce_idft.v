@@ -201,8 +201,13 @@ module bz_ce_idft (
   end
 
   // Slot fields, held for the whole phase
-  always @(posedge clk) begin
-    if (idft_take) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_rec_q <= {CE_REC_W{1'b0}};
+      idft_len_q <= {CE_L_W{1'b0}};
+      idft_noise_end_q <= {(CE_L_W + 1) {1'b0}};
+      idft_last_t_q <= LAST_T_64;
+    end else if (idft_take) begin
       idft_rec_q <= in_tok_rec;
       idft_len_q <= idft_in_len;
       idft_noise_end_q <= {1'b0, idft_in_len} + ({{CE_L_W{1'b0}}, 1'b1} << idft_in_m);
@@ -241,19 +246,29 @@ module bz_ce_idft (
     end
   end
 
-  always @(posedge clk) begin
-    if (idft_take) begin
-      idft_rd_pos_q   <= {CE_IDX_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_rd_pos_q <= {CE_IDX_W{1'b0}};
       idft_rd_frame_q <= {FRAME_W{1'b0}};
-    end else if (idft_rd_busy_q) begin
-      idft_rd_pos_q <= idft_rd_frame_end ? {CE_IDX_W{1'b0}} : idft_rd_pos_q + 1'b1;
-      if (idft_rd_frame_end) begin
-        idft_rd_frame_q <= idft_rd_frame_q + 1'b1;
+      idft_rd_first_q <= 1'b0;
+      idft_rd_diff_q <= 1'b0;
+    end else begin
+      if (idft_take) begin
+        idft_rd_pos_q   <= {CE_IDX_W{1'b0}};
+        idft_rd_frame_q <= {FRAME_W{1'b0}};
+      end else if (idft_rd_busy_q) begin
+        idft_rd_pos_q <= idft_rd_frame_end ? {CE_IDX_W{1'b0}} : idft_rd_pos_q + 1'b1;
+        if (idft_rd_frame_end) begin
+          idft_rd_frame_q <= idft_rd_frame_q + 1'b1;
+        end
       end
+      idft_rd_first_q <= (idft_rd_pos_q == {CE_IDX_W{1'b0}});
+      idft_rd_diff_q  <= idft_rd_frame_q[0];
     end
+  end
+
+  always @(posedge clk) begin
     idft_pil_rd_addr <= idft_pil_addr(idft_rd_pos_q, idft_rd_frame_q[FRAME_W-1:1], idft_ncode_q);
-    idft_rd_first_q  <= (idft_rd_pos_q == {CE_IDX_W{1'b0}});
-    idft_rd_diff_q   <= idft_rd_frame_q[0];
   end
 
   // Read data, then S or D into the lanes
@@ -272,21 +287,26 @@ module bz_ce_idft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idft_rd_data_q <= 1'b0;
+      idft_rd_data_first_q <= 1'b0;
+      idft_rd_data_diff_q <= 1'b0;
       idft_valid_s1 <= 1'b0;
+      idft_first_s1 <= 1'b0;
+      idft_diff_s1 <= 1'b0;
       idft_fft_valid_s2 <= 1'b0;
+      idft_fft_first_s2 <= 1'b0;
     end else begin
       idft_rd_data_q <= idft_pil_rd_en;
+      idft_rd_data_first_q <= idft_rd_first_q;
+      idft_rd_data_diff_q <= idft_rd_diff_q;
       idft_valid_s1 <= idft_rd_data_q;
+      idft_first_s1 <= idft_rd_data_first_q;
+      idft_diff_s1 <= idft_rd_data_diff_q;
       idft_fft_valid_s2 <= idft_valid_s1;
+      idft_fft_first_s2 <= idft_valid_s1 && idft_first_s1;
     end
   end
 
   always @(posedge clk) begin
-    idft_rd_data_first_q <= idft_rd_first_q;
-    idft_rd_data_diff_q <= idft_rd_diff_q;
-    idft_first_s1 <= idft_rd_data_first_q;
-    idft_diff_s1 <= idft_rd_data_diff_q;
-    idft_fft_first_s2 <= idft_valid_s1 && idft_first_s1;
     if (idft_rd_data_q) begin
       idft_pil_a_s1 <= in_pil_rd_a;
       idft_pil_b_s1 <= in_pil_rd_b;
@@ -352,23 +372,28 @@ module bz_ce_idft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idft_valid_s3 <= 1'b0;
+      idft_out_frame_q <= {FRAME_W{1'b0}};
+      idft_frame_s3 <= {FRAME_W{1'b0}};
+      idft_index_s3 <= {CE_IDX_W{1'b0}};
     end else begin
       idft_valid_s3 <= idft_lane_valid[0];
+      if (idft_take) begin
+        idft_out_frame_q <= {FRAME_W{1'b0}};
+      end else if (idft_lane_valid[0] && idft_lane_first[0]) begin
+        idft_out_frame_q <= idft_out_frame_q + 1'b1;
+      end
+      if (idft_lane_valid[0] && idft_lane_first[0]) begin
+        idft_frame_s3 <= idft_out_frame_q;
+      end
+      if (idft_lane_valid[0]) begin
+        idft_index_s3 <= idft_lane_index[CE_IDX_W-1:0];
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (idft_take) begin
-      idft_out_frame_q <= {FRAME_W{1'b0}};
-    end else if (idft_lane_valid[0] && idft_lane_first[0]) begin
-      idft_out_frame_q <= idft_out_frame_q + 1'b1;
-    end
-    if (idft_lane_valid[0] && idft_lane_first[0]) begin
-      idft_frame_s3 <= idft_out_frame_q;
-    end
     if (idft_lane_valid[0]) begin
-      idft_index_s3 <= idft_lane_index[CE_IDX_W-1:0];
-      idft_data_s3  <= idft_lane_data;
+      idft_data_s3 <= idft_lane_data;
     end
   end
 

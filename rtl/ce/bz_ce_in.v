@@ -327,8 +327,10 @@ module bz_ce_in (
   assign in_err_inc   = {{(IN_ERR_INC_W - 1) {1'b0}}, in_err_q};
 
   // Slot record and block set-up
-  always @(posedge clk) begin
-    if (in_take_a) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_slot_rec_q <= {CE_REC_W{1'b0}};
+    end else if (in_take_a) begin
       in_slot_rec_q <= ctrl_desc_rec;
     end
   end
@@ -403,8 +405,10 @@ module bz_ce_in (
     end
   end
 
-  always @(posedge clk) begin
-    if (in_erase_head) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tok_rec_q <= {CE_REC_W{1'b0}};
+    end else if (in_erase_head) begin
       in_tok_rec_q <= ctrl_desc_rec | ({{(CE_REC_W - 1) {1'b0}}, 1'b1} << CE_REC_ERASED_BIT);
     end else if (in_erase_slot) begin
       in_tok_rec_q <= in_slot_rec_q | ({{(CE_REC_W - 1) {1'b0}}, 1'b1} << CE_REC_ERASED_BIT);
@@ -420,20 +424,22 @@ module bz_ce_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q  <= {(IN_LAT - 1) {1'b0}};
+      in_wblk_q   <= {(IN_LAT - 1) {1'b0}};
       in_done_q   <= {(IN_LAT - 1) {1'b0}};
       in_valid_s5 <= 1'b0;
+      in_wblk_s5  <= 1'b0;
       in_done_s5  <= 1'b0;
     end else begin
       in_valid_q  <= {in_valid_q[IN_LAT-2:1], in_fire};
+      in_wblk_q   <= {in_wblk_q[IN_LAT-2:1], in_wr_blk_q};
       in_done_q   <= {in_done_q[IN_LAT-2:1], in_slot_done};
       in_valid_s5 <= in_valid_q[IN_LAT-1];
+      in_wblk_s5  <= in_wblk_q[IN_LAT-1];
       in_done_s5  <= in_done_q[IN_LAT-1];
     end
   end
 
   always @(posedge clk) begin
-    in_wblk_q  <= {in_wblk_q[IN_LAT-2:1], in_wr_blk_q};
-    in_wblk_s5 <= in_wblk_q[IN_LAT-1];
     in_addr_s1 <= in_beat_q;
     in_addr_s2 <= in_addr_s1;
     in_addr_s3 <= in_addr_s2;

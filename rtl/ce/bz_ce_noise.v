@@ -62,10 +62,18 @@ module bz_ce_noise (
   wire [CE_M_W-1:0] noise_in_m = idft_noise_rec[CE_REC_M_LSB+:CE_M_W];
   wire noise_in_half = (idft_noise_rec[CE_REC_NCODE_LSB+:2] == CE_N128);
 
-  always @(posedge clk) begin
-    if (idft_noise_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_erased_q <= 1'b0;
+      noise_tag_q <= {CE_TAG_W{1'b0}};
+    end else if (idft_noise_start) begin
       noise_erased_q <= idft_noise_rec[CE_REC_ERASED_BIT];
       noise_tag_q <= idft_noise_rec[CE_REC_TAG_LSB+:CE_TAG_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (idft_noise_start) begin
       noise_factor_q <= idft_noise_rec[CE_REC_T_LSB+:CE_T_W];
       noise_var_shift_q <= {2'b00, noise_in_m} + 5'd1 - {4'b0000, noise_in_half};
       noise_level_shift_q <= LEVEL_SHIFT_BASE + {2'b00, noise_in_m};

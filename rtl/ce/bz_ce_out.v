@@ -145,13 +145,14 @@ module bz_ce_out (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           out_bank_en_q <= 1'b0;
+          out_bank_we_q <= 1'b0;
         end else begin
           out_bank_en_q <= out_ram_en;
+          out_bank_we_q <= dft_out_wr_en;
         end
       end
 
       always @(posedge clk) begin
-        out_bank_we_q <= dft_out_wr_en;
         out_bank_addr_q <= out_ram_addr;
         out_bank_wdata_q <= dft_out_wr_data[lane*CE_EST_WORD_W+:CE_EST_WORD_W];
       end
@@ -222,8 +223,11 @@ module bz_ce_out (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (out_load && out_skid_out_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_chn_tuser <= {CE_TAG_W{1'b0}};
+      m_chn_tlast <= 1'b0;
+    end else if (out_load && out_skid_out_valid) begin
       m_chn_tuser <= out_skid_out_data[ROW_W+:CE_TAG_W];
       m_chn_tlast <= out_skid_out_data[SKID_W-1];
     end
