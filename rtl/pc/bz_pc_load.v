@@ -501,11 +501,19 @@ module bz_pc_load (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_row_first_q <= 1'b0;
+      ld_row_emit_q <= 1'b0;
+    end else if (ld_row_done) begin
+      ld_row_first_q <= (ld_beat_idx[5:3] == 3'd0);
+      ld_row_emit_q <= ld_complete;
+    end
+  end
+
   always @(posedge clk) begin
     if (ld_row_done) begin
       ld_row_q <= ld_row_in;
-      ld_row_first_q <= (ld_beat_idx[5:3] == 3'd0);
-      ld_row_emit_q <= ld_complete;
     end else if (ld_upd_active_q) begin
       ld_row_q <= {{PC_HWORD_W{1'b0}}, ld_row_q[PC_HROW_W-1:PC_HWORD_W]};
     end
@@ -549,9 +557,16 @@ module bz_pc_load (
   wire ld_norm_busy;
   // verilator lint_on UNUSEDSIGNAL
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_sc_mask_q <= {PC_MASK_W{1'b0}};
+    end else if (ld_complete) begin
+      ld_sc_mask_q <= ld_cur_mask;
+    end
+  end
+
   always @(posedge clk) begin
     if (ld_complete) begin
-      ld_sc_mask_q  <= ld_cur_mask;
       ld_sc_alpha_q <= ld_cur_alpha;
     end
   end
@@ -668,14 +683,12 @@ module bz_pc_load (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ld_rec_push_q <= 1'b0;
+      ld_rec_q <= {PC_SLOT_W{1'b0}};
     end else begin
       ld_rec_push_q <= ld_slot_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ld_slot_end) begin
-      ld_rec_q <= ld_rec;
+      if (ld_slot_end) begin
+        ld_rec_q <= ld_rec;
+      end
     end
   end
 

@@ -62,6 +62,9 @@ module bz_pc_load_gram (
       gram_emit_p  <= 1'b0;
       gram_emit_s  <= 1'b0;
       gram_emit_a  <= 1'b0;
+      gram_first_o <= 1'b0;
+      gram_first_p <= 1'b0;
+      gram_first_s <= 1'b0;
     end else begin
       gram_valid_o <= gram_in_valid;
       gram_valid_p <= gram_valid_o;
@@ -71,13 +74,10 @@ module bz_pc_load_gram (
       gram_emit_p  <= gram_emit_o;
       gram_emit_s  <= gram_emit_p;
       gram_emit_a  <= gram_emit_s;
+      gram_first_o <= gram_in_first;
+      gram_first_p <= gram_first_o;
+      gram_first_s <= gram_first_p;
     end
-  end
-
-  always @(posedge clk) begin
-    gram_first_o <= gram_in_first;
-    gram_first_p <= gram_first_o;
-    gram_first_s <= gram_first_p;
   end
 
   // Diagonal entries |h[u]|^2

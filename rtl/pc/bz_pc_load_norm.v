@@ -75,8 +75,12 @@ module bz_pc_load_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s1 <= 1'b0;
+      norm_mask_s1 <= {PC_MASK_W{1'b0}};
     end else begin
       norm_valid_s1 <= norm_in_valid;
+      if (norm_in_valid) begin
+        norm_mask_s1 <= norm_in_mask;
+      end
     end
   end
 
@@ -87,8 +91,7 @@ module bz_pc_load_norm (
         norm_diag_s1[idx] <= {norm_in_diag[idx*NORM_ACC_W+:NORM_ACC_W-1], 2'b00} +
             {{(NORM_DIAG_W - PC_ALPHA_W) {1'b0}}, norm_in_alpha};
       end
-      norm_off_s1  <= norm_in_off;
-      norm_mask_s1 <= norm_in_mask;
+      norm_off_s1 <= norm_in_off;
     end
   end
 

@@ -270,11 +270,19 @@ module bz_pc_sym (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_hold_user_q <= {PC_SYM_TUSER_W{1'b0}};
+      sym_hold_last_q <= 1'b0;
+    end else if (sym_hold_load) begin
+      sym_hold_user_q <= s_sym_tuser;
+      sym_hold_last_q <= s_sym_tlast;
+    end
+  end
+
   always @(posedge clk) begin
     if (sym_hold_load) begin
       sym_hold_data_q <= s_sym_tdata;
-      sym_hold_user_q <= s_sym_tuser;
-      sym_hold_last_q <= s_sym_tlast;
     end
   end
 
@@ -429,8 +437,10 @@ module bz_pc_sym (
     end
   end
 
-  always @(posedge clk) begin
-    if (!sym_rec_valid_q && ld_slot_valid) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_rec_q <= {PC_SLOT_W{1'b0}};
+    end else if (!sym_rec_valid_q && ld_slot_valid) begin
       sym_rec_q <= ld_slot;
     end
   end
@@ -495,16 +505,21 @@ module bz_pc_sym (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_iss_valid_q <= 1'b0;
+      sym_iss_zero_q <= 1'b0;
+      sym_iss_pair_q <= 1'b0;
+      sym_iss_k_q <= {SYM_K_W{1'b0}};
     end else begin
       sym_iss_valid_q <= sym_issue;
+      if (sym_issue) begin
+        sym_iss_zero_q <= sym_slot_erased || sym_issue_rel;
+        sym_iss_pair_q <= sym_slot_pair;
+        sym_iss_k_q <= sym_k_q;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (sym_issue) begin
-      sym_iss_zero_q <= sym_slot_erased || sym_issue_rel;
-      sym_iss_pair_q <= sym_slot_pair;
-      sym_iss_k_q <= sym_k_q;
       sym_iss_bm_q <= {PC_BM_W{1'b0}};
       sym_iss_be_q <= {PC_BE_W{1'b0}};
       if (!sym_slot_erased && !sym_issue_rel) begin
