@@ -252,26 +252,48 @@ module bz_pc_ant (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ant_rec_k_q <= {ANT_K_W{1'b0}};
+      ant_rec_ncode_q <= {PC_NCODE_W{1'b0}};
+      ant_rec_pair_q <= 1'b0;
+      ant_rec_tag_q <= {PC_TAG_W{1'b0}};
+      ant_rec_blk_q <= {PC_BLK_W{1'b0}};
+      ant_rec_zero_q <= 1'b0;
+      ant_rec_all_q <= 1'b0;
+      ant_rec_last_q <= 1'b0;
+      ant_pair_q <= 1'b0;
+      for (i = 0; i < ANT_LAT; i = i + 1) begin
+        ant_bc_q[i] <= {ANT_B_W{1'b0}};
+      end
+    end else begin
+      if (ant_take) begin
+        ant_rec_k_q <= sym_u_k;
+        ant_rec_ncode_q <= sym_u_ncode;
+        ant_rec_pair_q <= sym_u_pair;
+        ant_rec_tag_q <= sym_u_tag;
+        ant_rec_blk_q <= sym_u_block;
+        ant_rec_zero_q <= sym_u_zero;
+        ant_rec_all_q <= sym_u_erased_all;
+        ant_rec_last_q <= sym_u_erased_last;
+      end
+      if (ant_beat) begin
+        ant_pair_q <= ant_rec_pair_q;
+      end
+      ant_bc_q[0] <= ant_beat_ctl;
+      for (i = 1; i < ANT_LAT; i = i + 1) begin
+        ant_bc_q[i] <= ant_bc_q[i-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (ant_take) begin
       ant_rec_u_q <= sym_u;
       ant_rec_sh_q <= ant_sh_full[ANT_SH_W-1:0];
-      ant_rec_k_q <= sym_u_k;
-      ant_rec_ncode_q <= sym_u_ncode;
-      ant_rec_pair_q <= sym_u_pair;
-      ant_rec_tag_q <= sym_u_tag;
-      ant_rec_blk_q <= sym_u_block;
-      ant_rec_zero_q <= sym_u_zero;
-      ant_rec_all_q <= sym_u_erased_all;
-      ant_rec_last_q <= sym_u_erased_last;
     end
     if (ant_beat) begin
-      ant_pair_q <= ant_rec_pair_q;
       ant_addr_q <= {ant_rec_k_q, ant_g_q};
-    end
-    ant_bc_q[0] <= ant_beat_ctl;
-    for (i = 1; i < ANT_LAT; i = i + 1) begin
-      ant_bc_q[i] <= ant_bc_q[i-1];
     end
 
     // The record can be replaced once its last beat is issued, so its

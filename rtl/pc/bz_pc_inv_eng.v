@@ -377,17 +377,30 @@ module bz_pc_inv_eng (
     end
   end
 
-  always @(posedge clk) begin
-    s1_conj_a <= iss_conj_a;
-    s1_conj_b <= iss_conj_b;
-    s1_neg <= iss_neg;
-    s1_first <= iss_first;
-    s1_post <= iss_post;
-    s1_dest <= iss_dest;
-    s1_idx1 <= iss_idx1;
-    s1_grp_first <= iss_grp_first;
-    s1_grp_last <= iss_grp_last;
-    s1_sh <= iss_shx[ENG_SH_W-1:0];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_conj_a <= 1'b0;
+      s1_conj_b <= 1'b0;
+      s1_neg <= 1'b0;
+      s1_first <= 1'b0;
+      s1_post <= 3'd0;
+      s1_dest <= {ENG_ADDR_W{1'b0}};
+      s1_idx1 <= {ENG_IDX_W{1'b0}};
+      s1_grp_first <= 1'b0;
+      s1_grp_last <= 1'b0;
+      s1_sh <= {ENG_SH_W{1'b0}};
+    end else begin
+      s1_conj_a <= iss_conj_a;
+      s1_conj_b <= iss_conj_b;
+      s1_neg <= iss_neg;
+      s1_first <= iss_first;
+      s1_post <= iss_post;
+      s1_dest <= iss_dest;
+      s1_idx1 <= iss_idx1;
+      s1_grp_first <= iss_grp_first;
+      s1_grp_last <= iss_grp_last;
+      s1_sh <= iss_shx[ENG_SH_W-1:0];
+    end
   end
 
   // Products
@@ -404,17 +417,30 @@ module bz_pc_inv_eng (
       .cmul_ir(mul_ir)
   );
 
-  always @(posedge clk) begin
-    s2_conj_a <= s1_conj_a;
-    s2_conj_b <= s1_conj_b;
-    s2_neg <= s1_neg;
-    s2_first <= s1_first;
-    s2_post <= s1_post;
-    s2_dest <= s1_dest;
-    s2_idx1 <= s1_idx1;
-    s2_grp_first <= s1_grp_first;
-    s2_grp_last <= s1_grp_last;
-    s2_sh <= s1_sh;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_conj_a <= 1'b0;
+      s2_conj_b <= 1'b0;
+      s2_neg <= 1'b0;
+      s2_first <= 1'b0;
+      s2_post <= 3'd0;
+      s2_dest <= {ENG_ADDR_W{1'b0}};
+      s2_idx1 <= {ENG_IDX_W{1'b0}};
+      s2_grp_first <= 1'b0;
+      s2_grp_last <= 1'b0;
+      s2_sh <= {ENG_SH_W{1'b0}};
+    end else begin
+      s2_conj_a <= s1_conj_a;
+      s2_conj_b <= s1_conj_b;
+      s2_neg <= s1_neg;
+      s2_first <= s1_first;
+      s2_post <= s1_post;
+      s2_dest <= s1_dest;
+      s2_idx1 <= s1_idx1;
+      s2_grp_first <= s1_grp_first;
+      s2_grp_last <= s1_grp_last;
+      s2_sh <= s1_sh;
+    end
   end
 
   // Combine. No table entry conjugates both operands. A negated term leaves
@@ -450,14 +476,28 @@ module bz_pc_inv_eng (
       s3_im  <= {{(ENG_ACC_W - ENG_COMB_W) {comb_im[ENG_COMB_W-1]}}, comb_im};
       s3_cin <= 1'b0;
     end
-    s3_first_re <= s2_first;
-    s3_first_im <= s2_first;
-    s3_post <= s2_post;
-    s3_dest <= s2_dest;
-    s3_idx1 <= s2_idx1;
-    s3_grp_first <= s2_grp_first;
-    s3_grp_last <= s2_grp_last;
-    s3_sh <= s2_sh;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_first_re <= 1'b0;
+      s3_first_im <= 1'b0;
+      s3_post <= 3'd0;
+      s3_dest <= {ENG_ADDR_W{1'b0}};
+      s3_idx1 <= {ENG_IDX_W{1'b0}};
+      s3_grp_first <= 1'b0;
+      s3_grp_last <= 1'b0;
+      s3_sh <= {ENG_SH_W{1'b0}};
+    end else begin
+      s3_first_re <= s2_first;
+      s3_first_im <= s2_first;
+      s3_post <= s2_post;
+      s3_dest <= s2_dest;
+      s3_idx1 <= s2_idx1;
+      s3_grp_first <= s2_grp_first;
+      s3_grp_last <= s2_grp_last;
+      s3_sh <= s2_sh;
+    end
   end
 
   // Accumulate. Every sum starts with its first term, so idle cycles may
@@ -474,22 +514,44 @@ module bz_pc_inv_eng (
     end else begin
       acc_im_q <= acc_im_q + s3_im + {{(ENG_ACC_W - 1) {1'b0}}, s3_cin};
     end
-    s4_post <= s3_post;
-    s4_dest <= s3_dest;
-    s4_idx1 <= s3_idx1;
-    s4_grp_first <= s3_grp_first;
-    s4_grp_last <= s3_grp_last;
-    s4_sh <= s3_sh;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_post <= 3'd0;
+      s4_dest <= {ENG_ADDR_W{1'b0}};
+      s4_idx1 <= {ENG_IDX_W{1'b0}};
+      s4_grp_first <= 1'b0;
+      s4_grp_last <= 1'b0;
+      s4_sh <= {ENG_SH_W{1'b0}};
+    end else begin
+      s4_post <= s3_post;
+      s4_dest <= s3_dest;
+      s4_idx1 <= s3_idx1;
+      s4_grp_first <= s3_grp_first;
+      s4_grp_last <= s3_grp_last;
+      s4_sh <= s3_sh;
+    end
   end
 
   // Coarse shift
   always @(posedge clk) begin
-    s5_re   <= rnd_v_re >>> {s4_sh[ENG_SH_W-1:3], 3'd0};
-    s5_im   <= rnd_v_im >>> {s4_sh[ENG_SH_W-1:3], 3'd0};
-    s5_fine <= s4_sh[2:0];
-    s5_post <= s4_post;
-    s5_dest <= s4_dest;
-    s5_idx1 <= s4_idx1;
+    s5_re <= rnd_v_re >>> {s4_sh[ENG_SH_W-1:3], 3'd0};
+    s5_im <= rnd_v_im >>> {s4_sh[ENG_SH_W-1:3], 3'd0};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_fine <= 3'd0;
+      s5_post <= 3'd0;
+      s5_dest <= {ENG_ADDR_W{1'b0}};
+      s5_idx1 <= {ENG_IDX_W{1'b0}};
+    end else begin
+      s5_fine <= s4_sh[2:0];
+      s5_post <= s4_post;
+      s5_dest <= s4_dest;
+      s5_idx1 <= s4_idx1;
+    end
   end
 
   // Fine shift, clipped to 21 bits, which keeps every saturation
@@ -504,9 +566,18 @@ module bz_pc_inv_eng (
     end else begin
       s6_im <= rnd_fine_im[ENG_V_W-1] ? ENG_CLIP_MIN : ENG_CLIP_MAX;
     end
-    s6_post <= s5_post;
-    s6_dest <= s5_dest;
-    s6_idx1 <= s5_idx1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_post <= 3'd0;
+      s6_dest <= {ENG_ADDR_W{1'b0}};
+      s6_idx1 <= {ENG_IDX_W{1'b0}};
+    end else begin
+      s6_post <= s5_post;
+      s6_dest <= s5_dest;
+      s6_idx1 <= s5_idx1;
+    end
   end
 
   // Round half up and saturate
@@ -548,9 +619,18 @@ module bz_pc_inv_eng (
       xd_q[s4_idx1] <= acc_re_q;
     end
     s5_y <= {{(ENG_Y_W - ENG_ACC_W) {1'b0}}, acc_re_q} << {eng_q_q[ENG_Q_W*s4_idx1+:ENG_Q_W], 1'b0};
-    s5_y_act <= eng_mask_q[s4_idx1];
-    s5_y_first <= s4_grp_first;
-    s5_y_last <= s4_grp_last;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_y_act <= 1'b0;
+      s5_y_first <= 1'b0;
+      s5_y_last <= 1'b0;
+    end else begin
+      s5_y_act <= eng_mask_q[s4_idx1];
+      s5_y_first <= s4_grp_first;
+      s5_y_last <= s4_grp_last;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -78,12 +78,19 @@ module bz_pc_pow_acc (
     end
   end
 
-  always @(posedge clk) begin
-    acc_idx_q[0]  <= acc_in_idx;
-    acc_last_q[0] <= acc_in_last;
-    for (i = 1; i < 4; i = i + 1) begin
-      acc_idx_q[i]  <= acc_idx_q[i-1];
-      acc_last_q[i] <= acc_last_q[i-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        acc_idx_q[i]  <= {PC_ANT_IDX_W{1'b0}};
+        acc_last_q[i] <= 1'b0;
+      end
+    end else begin
+      acc_idx_q[0]  <= acc_in_idx;
+      acc_last_q[0] <= acc_in_last;
+      for (i = 1; i < 4; i = i + 1) begin
+        acc_idx_q[i]  <= acc_idx_q[i-1];
+        acc_last_q[i] <= acc_last_q[i-1];
+      end
     end
   end
 
