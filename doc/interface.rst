@@ -248,8 +248,9 @@ reached has not started within LATE_TIMEOUT cycles of the first of the others,
 or when its payload stops for LATE_TIMEOUT cycles before its TLAST. A late z
 frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
-unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
-frame. A unit that has missed a frame is taken as absent. While it is absent,
+unit's when it arrives, told by its tags. RU_LATE[r] grows by one for every
+frame that unit r missed, the z frames of a slot already erased by its late G
+frame included. A unit that has missed a frame is taken as absent. While it is absent,
 its next frame counts as late as soon as every unit that is not absent has
 started its own, without waiting for the timeout. A unit that never sends therefore erases
 every block until it appears, and the other three keep flowing at line rate.
