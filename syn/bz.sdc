@@ -47,5 +47,15 @@ set_output_delay -min $port_out_min -clock clk_port [all_outputs]
 
 set_load 2.0 [all_outputs]
 
-# Reset port: asserted asynchronously and released only through the two-flop synchronizer
-set_false_path -from [get_ports rst_n]
+# Reset
+# In a unit, rst_n is the output of the top's reset synchronizer, a flop on
+# clk, so it keeps the port delays above and its recovery and removal checks
+# are timed like data. Only at a top is rst_n the board's reset, with no
+# timing relation to clk, and there it reaches nothing but the synchronizer's
+# first flop, which samples it. That one arc is false. The pattern matches
+# the flattened name of that flop (u_rst_sync.sync_q[0]), which only the tops
+# contain, so no unit gets the exception.
+set reset_sync_first [get_cells -quiet {u_rst_sync.sync_q\[0\]*}]
+if {[llength $reset_sync_first] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_sync_first
+}
