@@ -23,7 +23,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # The solver parts pass wide buses through their ports (21,000 pins on a
 # column), so their dies are sized by the pin count, about ten pins a micron
 # of edge.
-ifeq ($(BZ_UNIT),bz_sol_col)
+ifneq ($(filter bz_sol_col bz_sol_col7,$(BZ_UNIT)),)
 export DIE_AREA = 0 0 560 560
 export CORE_AREA = 5 5 555 555
 else ifeq ($(BZ_UNIT),bz_sol_front)

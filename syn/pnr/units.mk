@@ -1,14 +1,18 @@
 # Units laid out one at a time from syn/pnr/config.mk. A unit is named after
 # its top module without the bz_ prefix. The solver (about 720,000 cells) is
-# laid out by its parts, the front end, one LDL column (the first, COL = 0)
-# and the back end, because the flow does not finish it whole on this machine.
+# laid out by its parts, the front end, the first and the last LDL column
+# (COL = 0 and COL = 7) and the back end, because the flow does not finish it
+# whole on this machine. The two columns hold different logic, since a column
+# scales the part of L below its pivot and sums the gamma terms of the columns
+# before it (scripts/budget_check.py lists which layout times which column).
+# Column 7 is laid out in a wrapper (syn/pnr/parts) that sets COL.
 # The transform engine is laid out whole, with its input buffer and output
 # registers. Its IDFT and DFT pipelines can also be laid out on their own,
 # each in a wrapper (syn/pnr/parts) that ties the ports as bz_xform does. The
 # distributed build instantiates the normalize path on its own, with one more
 # accumulator bit (chan_dnorm).
 
-PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_back xform demap comb chan_dnorm \
+PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_col7 sol_back xform demap comb chan_dnorm \
 	$(CE_PNR_UNITS) $(PC_PNR_UNITS)
 PNR_PARTS := solver xf_idft xf_dft
 
@@ -22,6 +26,7 @@ PC_PNR_UNITS := pc_ctrl pc_load pc_inv pc_pow pc_sym pc_ant
 
 # Folder of each unit's sources, where it differs from the name
 pnr_dir_sol_col := solver
+pnr_dir_sol_col7 := solver
 pnr_dir_sol_front := solver
 pnr_dir_sol_back := solver
 pnr_dir_xf_idft := xform
