@@ -9,6 +9,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 SECTIONS = ("design", "timing", "internal", "end")
+ASYNC_CHECKS = ("recovery", "removal")
 
 
 class ReportError(Exception):
@@ -21,36 +22,38 @@ def read_signoff(path):
     fields = {}
     sections = []
     patterns = [
-        (r"section (\w+)", "section"),
-        (r"design (\w+)", "design"),
-        (r"(cells|macros|unrouted_nets) (\d+)", "count"),
-        (r"area_um2 (-?[\d.]+)", "area"),
-        (r"(setup|hold)_(slack|tns)_ps (\w+) (-?[\d.]+)", "timing"),
-        (r"(setup|hold)_slack_ps (\w+) (-?[\d.]+|none)", "internal"),
+        ("design", r"design (\w+)", "design"),
+        ("design", r"(cells|macros|unrouted_nets) (\d+)", "count"),
+        ("design", r"area_um2 (-?[\d.]+)", "area"),
+        ("timing", r"(setup|hold)_(slack|tns)_ps (\w+) (-?[\d.]+)", "timing"),
+        ("timing", r"(async_pins|recovery_checks|removal_checks) (\d+)", "count"),
+        ("timing", r"(recovery|removal)_slack_ps (\w+) (-?[\d.]+|none)", "async"),
+        ("internal", r"(setup|hold|recovery|removal)_slack_ps (\w+) (-?[\d.]+|none)", "internal"),
     ]
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
-            in_internal = bool(sections) and sections[-1] == "internal"
-            for pattern, kind in patterns:
-                if in_internal and kind == "timing" or not in_internal and kind == "internal":
-                    continue
-                match = re.fullmatch(pattern, line)
+            match = re.fullmatch(r"section (\w+)", line)
+            if match:
+                sections.append(match.group(1))
+                continue
+            current = sections[-1] if sections else None
+            for section, pattern, kind in patterns:
+                match = re.fullmatch(pattern, line) if section == current else None
                 if match:
                     break
             else:
                 raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
-            if kind == "section":
-                sections.append(match.group(1))
-            elif kind == "design":
+            if kind == "design":
                 fields["design"] = match.group(1)
             elif kind == "count":
                 fields[match.group(1)] = int(match.group(2))
             elif kind == "area":
                 fields["area"] = float(match.group(1))
-            elif kind == "internal":
+            elif kind in ("async", "internal"):
                 check, corner, value = match.groups()
-                fields[f"internal_{check}_{corner}"] = None if value == "none" else float(value)
+                name = f"internal_{check}_{corner}" if kind == "internal" else f"{check}_slack_{corner}"
+                fields[name] = None if value == "none" else float(value)
             else:
                 check, figure, corner, value = match.groups()
                 fields[f"{check}_{figure}_{corner}"] = float(value)
@@ -58,11 +61,36 @@ def read_signoff(path):
         raise ReportError(f"{path}: sections {sections}, expected {list(SECTIONS)}")
     needed = ["design", "cells", "macros", "unrouted_nets", "area"]
     needed += [f"{c}_{f}_{k}" for c in ("setup", "hold") for f in ("slack", "tns") for k in CORNERS]
-    needed += [f"internal_{c}_{k}" for c in ("setup", "hold") for k in CORNERS]
+    needed += ["async_pins", "recovery_checks", "removal_checks"]
+    needed += [f"{c}_slack_{k}" for c in ASYNC_CHECKS for k in CORNERS]
+    needed += [f"internal_{c}_{k}" for c in ("setup", "hold") + ASYNC_CHECKS for k in CORNERS]
     missing = [name for name in needed if name not in fields]
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     return fields
+
+
+def async_misses(fields):
+    """Recovery and removal: every set and clear pin timed, and no negative slack.
+
+    A unit without such pins reads none. A figure of none where pins exist, or
+    fewer checks than pins, means a reset that the timer did not time."""
+    untimed = []
+    misses = []
+    pins = fields["async_pins"]
+    for check in ASYNC_CHECKS:
+        count = fields[f"{check}_checks"]
+        if count != pins:
+            untimed.append(f"{check} checks on {count} of {pins} set and clear pins")
+        for corner in CORNERS:
+            slack = fields[f"{check}_slack_{corner}"]
+            if pins and slack is None:
+                untimed.append(f"no {check} path at {corner} on {pins} set and clear pins")
+            elif not pins and slack is not None:
+                untimed.append(f"{check} slack at {corner} without a set or clear pin")
+            elif slack is not None and slack < 0:
+                misses.append(f"{check} slack {slack} ps at {corner}")
+    return untimed, misses
 
 
 def read_drc(logs):
@@ -92,8 +120,10 @@ def check_unit(args):
         for check in ("setup", "hold"):
             if fields[f"{check}_slack_{corner}"] < 0:
                 misses.append(f"{check} slack {fields[f'{check}_slack_{corner}']} ps at {corner}")
-    internal = [fields[f"internal_{c}_{k}"] for c in ("setup", "hold") for k in CORNERS]
-    if misses and not fields["unrouted_nets"] and not fields["drc"] and \
+    untimed, async_slack = async_misses(fields)
+    misses += untimed + async_slack
+    internal = [fields[f"internal_{c}_{k}"] for c in ("setup", "hold") + ASYNC_CHECKS for k in CORNERS]
+    if misses and not fields["unrouted_nets"] and not fields["drc"] and not untimed and \
             all(value is None or value >= 0 for value in internal):
         misses.append("between registers every path meets, so only port paths miss")
     fields["verdict"] = "FAIL: " + "; ".join(misses) if misses else "PASS"
@@ -104,17 +134,28 @@ def check_unit(args):
     return 0 if not misses else 1
 
 
+def slack_text(value):
+    return "none" if value is None else f"{value:.1f}"
+
+
 def table(paths):
     head = ["Unit", "Cells", "Macros", "Area (um2)", "Setup WC (ps)", "Hold WC (ps)",
-            "Setup BC (ps)", "Hold BC (ps)", "DRC", "Target", "RTL", "Result"]
+            "Setup BC (ps)", "Hold BC (ps)", "Recovery WC (ps)", "Removal WC (ps)",
+            "Recovery BC (ps)", "Removal BC (ps)", "DRC", "Target", "RTL", "Result"]
     rows = []
     for path in paths:
         with open(path) as handle:
             row = json.load(handle)
-        rows.append([row["unit"], f"{row['cells']:,}", str(row["macros"]), f"{row['area']:,.0f}",
-                     f"{row['setup_slack_WC']:.1f}", f"{row['hold_slack_WC']:.1f}",
-                     f"{row['setup_slack_BC']:.1f}", f"{row['hold_slack_BC']:.1f}",
-                     str(row["drc"]), f"make pnr-{row['unit']}", row["commit"], row["verdict"]])
+        figures = [f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+        figures += [f"{check}_slack_{corner}" for corner in CORNERS for check in ASYNC_CHECKS]
+        missing = [name for name in figures if name not in row]
+        if missing:
+            rows.append([row.get("unit", path)] + [""] * (len(head) - 2)
+                        + [f"FAIL: {path} has no {', '.join(missing)}"])
+            continue
+        rows.append([row["unit"], f"{row['cells']:,}", str(row["macros"]), f"{row['area']:,.0f}"]
+                    + [slack_text(row[name]) for name in figures]
+                    + [str(row["drc"]), f"make pnr-{row['unit']}", row["commit"], row["verdict"]])
     print("| " + " | ".join(head) + " |")
     print("|" + "---|" * len(head))
     for row in rows:

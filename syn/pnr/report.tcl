@@ -52,6 +52,52 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal
+# The timer puts these checks in the asynchronous path group. We also count
+# the set and clear pins that are not tied off and the checks on them, so
+# that a reset left untimed shows up as a count short rather than as an
+# empty group. A unit with no such pin reads none.
+proc worst_async_slack {corner way from} {
+  if {$from eq ""} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $way \
+      -scenes $corner -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -from $from -path_group asynchronous -path_delay $way \
+      -scenes $corner -group_path_count 1]
+  }
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+proc timed {slack} {
+  return [expr {[string is double -strict $slack] && abs($slack) < 1e29}]
+}
+
+set async_pins 0
+set recovery_checks 0
+set removal_checks 0
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] ne "X"} {
+    continue
+  }
+  incr async_pins
+  if {[timed [get_property $pin slack_max]]} {
+    incr recovery_checks
+  }
+  if {[timed [get_property $pin slack_min]]} {
+    incr removal_checks
+  }
+}
+puts $out "async_pins $async_pins"
+puts $out "recovery_checks $recovery_checks"
+puts $out "removal_checks $removal_checks"
+foreach corner $::env(CORNERS) {
+  puts $out "recovery_slack_ps $corner [worst_async_slack $corner max {}]"
+  puts $out "removal_slack_ps $corner [worst_async_slack $corner min {}]"
+}
+
 # The same between registers alone, to tell port paths from internal ones
 puts $out "section internal"
 set registers [all_registers]
@@ -66,6 +112,8 @@ foreach corner $::env(CORNERS) {
       puts $out "${check}_slack_ps $corner [format %.1f [get_property [lindex $paths 0] slack]]"
     }
   }
+  puts $out "recovery_slack_ps $corner [worst_async_slack $corner max $registers]"
+  puts $out "removal_slack_ps $corner [worst_async_slack $corner min $registers]"
 }
 puts $out "section end"
 close $out
@@ -76,6 +124,8 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/bz_setup_$corner.rpt
   report_checks -path_delay min -scenes $corner -group_path_count 5 \
     > $::env(REPORTS_DIR)/bz_hold_$corner.rpt
+  report_checks -path_group asynchronous -path_delay min_max -scenes $corner \
+    -group_path_count 5 > $::env(REPORTS_DIR)/bz_async_$corner.rpt
 }
 
 # Every port at WC, for the budget check between units: worst setup slack,
