@@ -216,9 +216,10 @@ from one config (`syn/pnr/config.mk`) and the shared constraints, at the WC
 and BC corners at 480 MHz, and `scripts/pnr_check.py` fails the target on any
 miss or on a report section it cannot read. The central build is about 1.4
 million cells, so it is laid out unit by unit. The solver (about 720,000
-cells) is laid out by its front end, one LDL column (column 0) and its back
-end, and the distributed build's normalize path as a part of the channel
-unit (`chan_dnorm`). The transform engine is to be laid out whole, with its
+cells) is laid out by its front end, its first and last LDL columns (column
+0, `make pnr-sol_col`, and column 7, `make pnr-sol_col7`) and its back end,
+and the distributed build's normalize path as a part of the channel unit
+(`chan_dnorm`). The transform engine is to be laid out whole, with its
 input buffer and output registers (`make pnr-xform`). DRC is the router's own check, and no KLayout
 DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
 unit's RTL from reset, with registers matched freely and the RAM macros
@@ -241,6 +242,21 @@ keeps the flow's cap on buffers, except in the channel unit and its normalize
 path (see the known issues). The solver column's `col_p_in` now takes 518 ps
 to its registers, setup and uncertainty included, and the column has 37 %
 fewer cells than with the old constraints.
+
+Every unit takes its reset from the synchronizer in its top, a flop on the
+clock, so a unit's `rst_n` is timed as the synchronous input it is, with the
+same port delays as any other input. The recovery and removal checks at the
+unit's asynchronous set and clear pins are then timed like setup and hold,
+and the layout buffers and repairs the reset net like a data net. Only at a
+top is `rst_n` the board's reset, and there the one exception in
+`syn/bz.sdc` covers the arc into the synchronizer's first flop. The sign-off
+report gives the worst recovery and removal slack at both corners, for all
+paths and between registers alone. It also counts the set and clear pins
+that are not tied off and the checks on them, because an empty report would
+otherwise look like a pass. A layout fails on a negative figure, on a pin
+without its check or on a missing figure, and a unit without such pins
+reads none. The layouts in the table below were made while `rst_n` was still
+left out of timing, so they have no recovery or removal figures.
 
 The layouts below come from two RTL commits, each named in the table's RTL
 column. Most were made from 8ee5b23, the normalize path's extra stage. Two
@@ -283,8 +299,21 @@ connection between units in `bz_central_top`, `bz_distributed_top` and
 `bz_ce_top`, through the solver's parts to the ports of the instance. Each
 side is a delay measured from its own register's clock in its own layout, so
 the launch and capture latencies of the two layouts drop out, as they do on
-a balanced top-level tree. Every solver column is timed by the layout of
-column 0. The connection that was worst with the old constraints, `fr_p_s8` of
+a balanced top-level tree.
+
+The solver's columns do not all hold the same logic. A column with rows below
+its pivot (0 to 6) scales its part of L and updates the trailing sums, and a
+column with columns before it (1 to 7) squares L^-1 and sums the gamma terms.
+Column 0 has only the first kind and column 7 only the second, so each of
+the two is laid out and times its own column. A port of columns 1 to 6 is
+timed by every layout whose column has logic of the same kind at that port,
+with the longer delay, and the check prints which layout times which column.
+A connection whose receiving port has no timed path behind it fails, because
+the logic there is untimed. A driving port without a timed path is a
+constant and is only noted.
+
+The figures that follow were taken before these two changes, with column 0
+timing every column. The connection that was worst with the old constraints, `fr_p_s8` of
 the solver's front end to the column's `col_p_in` (-305.8 ps), now leaves
 985.8 ps. On the layouts of the table it timed 94 connections, and every one
 leaves at least 150 ps for the wire: the least is 812.9 ps
