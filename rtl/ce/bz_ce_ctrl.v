@@ -1,9 +1,10 @@
 // Control unit of the estimator: APB registers, the descriptor queue that hands
 // slot records to the ingress, the status FIFO, the event counters and irq.
 // As in the detector's control unit, every access completes in its first access
-// cycle once the internal reset has released. The read data, the address check
-// and the push refusal are decided in the setup phase and leave from flops, so
-// no APB input reaches prdata or pslverr in the access cycle.
+// cycle once pready has risen, one edge after the internal reset releases. The
+// read data, the address check and the push refusal are decided in the setup
+// phase and leave from flops, so no APB input reaches prdata or pslverr in the
+// access cycle.
 module bz_ce_ctrl (
     clk,
     rst_n,
@@ -103,6 +104,7 @@ module bz_ce_ctrl (
   reg [CE_F_LEVEL_W-1:0] ctrl_stat_level_q;
 
   // Decode
+  reg ctrl_live_q;
   wire ctrl_access;
   wire ctrl_wr;
   wire ctrl_sel_id;
@@ -165,9 +167,19 @@ module bz_ce_ctrl (
 
   assign ctrl_unused = ^{pstrb, pprot, pwdata};
 
+  // pready comes from a flop that opens one edge after the reset release,
+  // so no path runs from rst_n to a port. Accesses wait on the same flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_live_q <= 1'b0;
+    end else begin
+      ctrl_live_q <= 1'b1;
+    end
+  end
+
   // APB phases
-  assign pready = rst_n;
-  assign ctrl_access = psel && penable && rst_n;
+  assign pready = ctrl_live_q;
+  assign ctrl_access = psel && penable && ctrl_live_q;
   assign ctrl_wr = ctrl_access && pwrite;
 
   // Address decode
@@ -455,8 +467,8 @@ module bz_ce_ctrl (
 
   // Take the selects of the push, the pop, IRQ_STATUS and the counters, and
   // the push refusal, at the end of the setup phase and of any access cycle
-  // that waits for the reset release. These flops have no reset because they
-  // must also capture in the cycle that ends at the release.
+  // that waits for pready. These flops need no reset, because every access
+  // follows a cycle that loads them.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
       ctrl_push_sel_q <= ctrl_sel_push;
@@ -480,10 +492,9 @@ module bz_ce_ctrl (
     end
   end
 
-  // The gate keeps the response low through a reset, where an access can wait
-  // with loaded flops. The reset is a false path, so the outputs still leave
-  // from the flops as far as timing goes.
-  assign prdata  = ctrl_rd_data_q & {CE_APB_DATA_W{rst_n}};
-  assign pslverr = ctrl_err_q && rst_n;
+  // The gate keeps the response low until pready rises, because an access
+  // that waits through a reset finds the response flops loaded.
+  assign prdata  = ctrl_rd_data_q & {CE_APB_DATA_W{ctrl_live_q}};
+  assign pslverr = ctrl_err_q && ctrl_live_q;
 
 endmodule

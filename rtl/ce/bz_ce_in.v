@@ -160,6 +160,18 @@ module bz_ce_in (
   wire [IN_BUF_ADDR_W:0] in_buf_level;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Ready and the buffer's push open one edge after the reset release, from
+  // a flop so that no path runs from rst_n to the port
+  reg in_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_live_q <= 1'b0;
+    end else begin
+      in_live_q <= 1'b1;
+    end
+  end
+
   bz_fifo #(
       .WIDTH (IN_BUF_W),
       .DEPTH (IN_BUF_DEPTH),
@@ -167,7 +179,7 @@ module bz_ce_in (
   ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (s_pil_tvalid && rst_n),
+      .fifo_in_valid (s_pil_tvalid && in_live_q),
       .fifo_in_ready (in_buf_in_ready),
       .fifo_in_data  ({s_pil_tlast, s_pil_tuser, s_pil_tdata}),
       .fifo_out_valid(in_buf_valid),
@@ -176,8 +188,7 @@ module bz_ce_in (
       .fifo_level    (in_buf_level)
   );
 
-  // Ready follows the synchronized reset
-  assign s_pil_tready = rst_n && in_buf_in_ready;
+  assign s_pil_tready = in_live_q && in_buf_in_ready;
 
   // First beat of a waiting packet
   assign in_pkt_tag = in_buf_user[CE_BLK_W+:CE_TAG_W];

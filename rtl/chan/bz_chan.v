@@ -90,9 +90,20 @@ module bz_chan (
   reg chan_pkt_q;
   reg [2:0] chan_state_q;
 
-  // Ready follows the synchronized reset, and a first beat is taken only
-  // when a slot is open, that is its descriptor, plane and G buffer are ours.
-  assign s_chn_tready = rst_n && chan_fifo_in_ready &&
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port. A first beat is taken only when a slot is
+  // open, that is its descriptor, plane and G buffer are ours.
+  reg chan_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_live_q <= 1'b0;
+    end else begin
+      chan_live_q <= 1'b1;
+    end
+  end
+
+  assign s_chn_tready = chan_live_q && chan_fifo_in_ready &&
       (chan_pkt_q || (chan_state_q == CHAN_LD_OPEN));
 
   always @(posedge clk or negedge rst_n) begin

@@ -70,7 +70,19 @@ module bz_comb_lane (
   wire [COMB_FIFO_AW:0] lane_fifo_level;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign s_tready = rst_n && lane_fifo_in_ready;
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port
+  reg lane_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_live_q <= 1'b0;
+    end else begin
+      lane_live_q <= 1'b1;
+    end
+  end
+
+  assign s_tready = lane_live_q && lane_fifo_in_ready;
 
   bz_fifo #(
       .WIDTH (COMB_BEAT_W),

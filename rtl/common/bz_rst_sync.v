@@ -1,20 +1,22 @@
-// Reset release synchronizer
+// Reset synchronizer
 module bz_rst_sync (
     input  wire clk,
     input  wire rst_n,
     output wire rst_sync_n
 );
 
-  reg [1:0] sync_q;
+  reg rst_meta_q;
+  reg rst_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_q <= 2'b00;
-    end else begin
-      sync_q <= {sync_q[0], 1'b1};
-    end
+  // Both edges of rst_n go through the flops, with no asynchronous clear, so
+  // the internal reset asserts and releases just after a clock edge. A block
+  // reset alone must not change a handshake seen by a running neighbour
+  // between its edges.
+  always @(posedge clk) begin
+    rst_meta_q <= rst_n;
+    rst_q <= rst_meta_q;
   end
 
-  assign rst_sync_n = sync_q[1];
+  assign rst_sync_n = rst_q;
 
 endmodule

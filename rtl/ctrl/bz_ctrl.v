@@ -1,6 +1,6 @@
 // Control unit: APB register file, descriptor staging and queue, status,
 // event counters and the interrupt. Every access completes in its first access
-// cycle once the internal reset has released, so PREADY is the reset itself.
+// cycle once PREADY has risen, one edge after the internal reset releases.
 // Read data, the address check and the push refusal are decided in the setup
 // phase and leave from flops, so no APB input reaches PRDATA or PSLVERR in the
 // access cycle. Events from the other units are counted in the cycle they
@@ -120,6 +120,7 @@ module bz_ctrl #(
   reg [CTRL_STAT_COUNT_W-1:0] ctrl_st_count_q;
 
   // Decode
+  reg ctrl_live_q;
   wire ctrl_access;
   wire ctrl_wr;
   wire ctrl_aligned;
@@ -175,9 +176,19 @@ module bz_ctrl #(
   // PSTRB, PPROT and the top write byte are ignored
   assign ctrl_unused = ^{pstrb, pprot, pwdata[CTRL_APB_DATA_W-1:24]};
 
+  // pready comes from a flop that opens one edge after the reset release,
+  // so no path runs from rst_n to a port. Accesses wait on the same flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_live_q <= 1'b0;
+    end else begin
+      ctrl_live_q <= 1'b1;
+    end
+  end
+
   // APB phases
-  assign pready = rst_n;
-  assign ctrl_access = psel && penable && rst_n;
+  assign pready = ctrl_live_q;
+  assign ctrl_access = psel && penable && ctrl_live_q;
   assign ctrl_wr = ctrl_access && pwrite;
 
   // Address decode
@@ -477,10 +488,9 @@ module bz_ctrl #(
   end
 
   // Take the selects of DESC_PUSH, IRQ_STATUS and the counters at the end of
-  // the setup phase, and of any access cycle that waits for the reset release,
-  // so that those writes start from flops and not from the input delay of
-  // paddr. These flops have no reset because they must also capture in the
-  // cycle that ends at the release.
+  // the setup phase, and of any access cycle that waits for pready, so that
+  // those writes start from flops and not from the input delay of paddr. These
+  // flops need no reset, because every access follows a cycle that loads them.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
       ctrl_push_sel_q <= ctrl_sel_push;
@@ -501,10 +511,9 @@ module bz_ctrl #(
     end
   end
 
-  // The gate keeps the response low through a reset, where an access can wait
-  // with loaded flops. The reset is a false path, so the outputs still leave
-  // from the flops as far as timing goes.
-  assign prdata  = ctrl_rd_data_q & {CTRL_APB_DATA_W{rst_n}};
-  assign pslverr = ctrl_err_q && rst_n;
+  // The gate keeps the response low until pready rises, because an access
+  // that waits through a reset finds the response flops loaded.
+  assign prdata  = ctrl_rd_data_q & {CTRL_APB_DATA_W{ctrl_live_q}};
+  assign pslverr = ctrl_err_q && ctrl_live_q;
 
 endmodule

@@ -103,14 +103,24 @@ module bz_mf (
   wire [MF_FIFO_AW:0] mf_fifo_level;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Ready follows the synchronized reset. A first beat also needs a loaded
-  // slot at the cursor and a z buffer, and no beat is taken while the framer
-  // waits for the next slot's descriptor.
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port. A first beat also needs a loaded slot at the
+  // cursor and a z buffer, and no beat is taken while the framer waits for the
+  // next slot's descriptor.
+  reg mf_live_q;
   reg [1:0] mf_state_q;
   wire mf_wait_slot = (mf_state_q == MF_ST_SLOT) && !ctrl_in_valid;
   wire mf_push = s_ant_tvalid && s_ant_tready;
 
-  assign s_ant_tready = rst_n && mf_fifo_in_ready && !mf_wait_slot &&
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_live_q <= 1'b0;
+    end else begin
+      mf_live_q <= 1'b1;
+    end
+  end
+
+  assign s_ant_tready = mf_live_q && mf_fifo_in_ready && !mf_wait_slot &&
       (mf_pkt_q || (ctrl_in_valid && (seq_zb_free || mf_spare_valid_q)));
 
   always @(posedge clk or negedge rst_n) begin

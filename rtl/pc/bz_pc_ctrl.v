@@ -1,10 +1,10 @@
 // Control unit of the precoder: APB registers, the descriptor queue that
 // hands slots to the loader, the pending and committed limit tables, the
 // status FIFO, the event counters and irq. Every access completes in its
-// first access cycle once the internal reset has released. The read data,
-// the address check and every refusal are decided in the setup phase and
-// leave from flops, so no APB input reaches prdata or pslverr in the access
-// cycle.
+// first access cycle once pready has risen, one edge after the internal reset
+// releases. The read data, the address check and every refusal are decided in
+// the setup phase and leave from flops, so no APB input reaches prdata or
+// pslverr in the access cycle.
 module bz_pc_ctrl (
     clk,
     rst_n,
@@ -113,6 +113,7 @@ module bz_pc_ctrl (
   reg [PC_F_LEVEL_W-1:0] ctrl_stat_level_q;
 
   // Decode
+  reg ctrl_live_q;
   wire ctrl_access;
   wire ctrl_wr;
   wire ctrl_sel_id;
@@ -185,9 +186,19 @@ module bz_pc_ctrl (
 
   assign ctrl_unused = ^{pstrb, pprot, pwdata[PC_APB_DATA_W-1:PC_ALPHA_W]};
 
+  // pready comes from a flop that opens one edge after the reset release,
+  // so no path runs from rst_n to a port. Accesses wait on the same flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_live_q <= 1'b0;
+    end else begin
+      ctrl_live_q <= 1'b1;
+    end
+  end
+
   // APB phases
-  assign pready = rst_n;
-  assign ctrl_access = psel && penable && rst_n;
+  assign pready = ctrl_live_q;
+  assign ctrl_access = psel && penable && ctrl_live_q;
   assign ctrl_wr = ctrl_access && pwrite;
 
   // Address decode
@@ -504,8 +515,8 @@ module bz_pc_ctrl (
 
   // Take the read data, the error and the selects of the writes with side
   // effects at the end of the setup phase, and of any access cycle that waits
-  // for the reset release. These flops have no reset because they must also
-  // capture in the cycle that ends at the release.
+  // for pready. These flops need no reset, because every access follows a
+  // cycle that loads them.
   always @(posedge clk) begin
     if (psel && !ctrl_access) begin
       ctrl_push_sel_q <= ctrl_sel_push;

@@ -215,7 +215,19 @@ module bz_pc_load (
     endcase
   end
 
-  assign s_chn_tready = rst_n && ld_ready;
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port
+  reg ld_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_live_q <= 1'b0;
+    end else begin
+      ld_live_q <= 1'b1;
+    end
+  end
+
+  assign s_chn_tready = ld_live_q && ld_ready;
 
   wire ld_fire = s_chn_tvalid && s_chn_tready;
 

@@ -185,8 +185,20 @@ module bz_pc_sym (
   wire sym_fire = s_sym_tvalid && s_sym_tready;
   wire sym_hold_load = sym_fire && sym_in_head;
 
+  // The port and the framer's view of it open one edge after the reset
+  // release, from a flop so that no path runs from rst_n to the port
+  reg sym_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_live_q <= 1'b0;
+    end else begin
+      sym_live_q <= 1'b1;
+    end
+  end
+
   // The beat the framer looks at
-  wire sym_head_valid = sym_hold_valid_q || (!sym_in_head && s_sym_tvalid && rst_n);
+  wire sym_head_valid = sym_hold_valid_q || (!sym_in_head && s_sym_tvalid && sym_live_q);
   wire [PC_AXIS_W-1:0] sym_head_data = sym_hold_valid_q ? sym_hold_data_q : s_sym_tdata;
   wire [PC_SYM_TUSER_W-1:0] sym_head_user = sym_hold_valid_q ? sym_hold_user_q : s_sym_tuser;
   wire sym_head_last = sym_hold_valid_q ? sym_hold_last_q : s_sym_tlast;
@@ -248,7 +260,7 @@ module bz_pc_sym (
   wire [PC_TAG_W-1:0] sym_port_diff = s_sym_tuser[PC_BLK_W+:PC_TAG_W] - sym_tag_q;
   wire sym_port_behind = sym_port_diff[PC_TAG_W-1];
 
-  assign s_sym_tready = rst_n && !sym_hold_valid_q &&
+  assign s_sym_tready = sym_live_q && !sym_hold_valid_q &&
       (sym_in_head ? (sym_head_open || sym_peek_q) :
                      ((sym_state_q == SYM_DATA) && sym_slot_ok) ||
                      (sym_state_q == SYM_TAIL) || (sym_state_q == SYM_DROP));
