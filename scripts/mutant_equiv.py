@@ -15,10 +15,13 @@
 # once unread logic is removed, and that alone is the proof.
 #
 # A relation may also bound the shared state with an invariant that holds
-# from the first cycle with the reset input low, where every run starts. A
-# unit that relies on the top's reset synchronizer is proved behind a copy of
-# it, and a fault that leaves one unit only to be dropped by the next is
-# proved over both units, joined by port name as the top joins them.
+# once the reset input has been sampled low at a clock edge, where every run
+# starts. A unit that relies on the top's reset synchronizer is proved behind
+# a copy of it, and a fault that leaves one unit only to be dropped by the
+# next is proved over both units, joined by port name as the top joins them.
+# Where the proof needs a rule the interface sets for the inputs, such as the
+# shortest reset, the rule is an assumption of the step over the present
+# state and the shared inputs.
 
 import argparse
 import json
@@ -33,9 +36,8 @@ import mutants  # noqa: E402
 
 ROOT = mutants.ROOT
 RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
-# A unit whose proof needs its reset as the top delivers it (held for two
-# clock edges or more), or units proved together, are proved inside this
-# generated module
+# A unit whose proof needs its reset as the top delivers it, or units proved
+# together, are proved inside this generated module
 WRAPPER = "bz_proof_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
@@ -44,7 +46,9 @@ WRAPPER = "bz_proof_wrapper"
 # that keep its invariant part, if it has one. With reset_sync the unit sits
 # behind the top's reset synchronizer. With units, several units are joined
 # by port name, and a net in hidden is left out of the compared outputs,
-# which the top (within) must allow by joining those two units alone.
+# which the top (within) must allow by joining those two units alone. An
+# environment rule names the gold copy's flip-flops with G and the shared
+# inputs with I.
 # The bare flip-flop of a register with an asynchronous reset gets a derived
 # name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
 # register's own name. Look it up in the gold netlist of the proof.
@@ -145,24 +149,28 @@ PROOFS = {
         "lists": ["rtl/precoder.f"],
         "reset_sync": True,
         # The bare flip-flops of s2_valid and s3_valid are named after the
-        # stage they feed, and the synchronizer's after the input reset
+        # stage they feed. unit_rst_n is the synchronizer's output flop, the
+        # one the unit's reset multiplexers read, and rst_meta_q its first.
         "free": ["u_unit.s1_valid_$sdff_D_Q", "u_unit.s2_valid_$sdff_D_Q"],
+        # rst_n is held low for two clock edges or more, so once the first
+        # flop has taken a low from a high output, the next sample is low too
+        "environment": "!G(unit_rst_n) || G(u_rst_sync.rst_meta_q) || !I(rst_n)",
         # A reset step empties the issue word, so s1_post is POST_NONE after
-        # it, and s2_post after the second. The synchronizer holds reset for
-        # two steps or more, so the mutated s2_valid moves on into s3_valid
-        # only when s2_post is POST_NONE, and s3_valid then raises no s4_last.
-        # The synchronizer never holds 2'b10, and holds 2'b01 only after a
-        # reset step. That part holds from the first cycle with the reset
-        # input low, the start of every run.
-        "relation": "G(rst_n_$sdff_SRST_Q) != 2'b10 && "
-                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post) == 3'd0) && "
+        # it, and s2_post after the second. The unit's reset lasts two steps
+        # or more, so the mutated s2_valid moves on into s3_valid only when
+        # s2_post is POST_NONE or the reset returns at once, and s3_valid then
+        # raises no s4_last. The synchronizer shows its last reset step
+        # (output low, first flop high) only after another reset step. That
+        # part holds from the first edge with the reset input low, which
+        # leaves the first flop low.
+        "relation": "(G(unit_rst_n) || !G(u_rst_sync.rst_meta_q) || G(u_unit.s1_post) == 3'd0) && "
                     "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
                     "G(u_unit.s1_post) == 3'd0 && "
-                    "(G(u_unit.s2_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
+                    "(G(u_unit.s2_post) == 3'd0 || !G(unit_rst_n) || !G(u_rst_sync.rst_meta_q)))) && "
                     "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
-                    "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
+                    "(G(u_unit.s3_post) == 3'd0 || !G(unit_rst_n))))",
     },
     "P24": {
         "top": "bz_pc_sym",
@@ -394,11 +402,16 @@ def miter(proof, gold, gate):
     free = set(proof["free"])
     # A name of the relation that is no flip-flop of the copies would be a
     # free wire of the miter, so every name must be a state port
-    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"]):
+    environment = proof.get("environment", "1'b1")
+    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"] + environment):
         if name + ".q" not in gold:
             raise SystemExit(f"{name} in the relation is no flip-flop of {proof['top']}")
     shared = [n for n, (way, _) in sorted(gold.items())
               if way == "input" and n[:-2] not in free]
+    for name in re.findall(r"I\(([\w$.\[\]]+)\)", environment):
+        if name not in shared:
+            raise SystemExit(f"{name} in the environment is no shared input of {proof['top']}")
+    environment = re.sub(r"I\(([\w$.\[\]]+)\)", lambda match: escape(match.group(1)), environment)
     split = [n for n, (way, _) in sorted(gold.items()) if way == "input" and n not in shared]
     outputs = [n for n, (way, _) in sorted(gold.items()) if way == "output" and not n.endswith(".c")]
     ports = [f"    input wire [{gold[n][1] - 1}:0] {escape(n)}" for n in shared]
@@ -417,6 +430,7 @@ def miter(proof, gold, gate):
         "",
         "  always @* begin",
         f"    assume ({relation(proof['relation'], free, 'q')});",
+        f"    assume ({relation(environment, free, 'q')});",
         "    assert (" + " && ".join(same) + ");",
         f"    assert ({relation(proof['relation'], free, 'd')});",
         "  end",
