@@ -144,8 +144,8 @@ with TUSER 0x41 erases slot 3 (ERR_PIL + 1), then finds B of slot 4 without
 its A, erases slot 4 as well (ERR_PIL + 1) and is discarded. The next
 expected position is A of slot 5.
 
-The ingress has an input buffer of four beats. ``s_pil_tready`` is high when
-the internal reset has released and that buffer has room. Beats leave the
+The ingress has an input buffer of four beats. ``s_pil_tready`` is high from
+edge R of the reset on, whenever that buffer has room. Beats leave the
 buffer for the framer when all of the following hold:
 
 * a descriptor is queued for the slot of the packet (the expected slot, or T'
@@ -183,9 +183,9 @@ Registers
 ---------
 
 APB4 with 32-bit data and byte addresses. Accesses complete with no wait state
-once the internal reset has released. PSTRB and PPROT are ignored. A read or
-write of an address that is not listed returns PSLVERR with PRDATA 0 and
-changes nothing. A write to a read-only register is ignored without error. A
+from edge R of the reset on. PSTRB and PPROT are ignored. A read or write of
+an address that is not listed returns PSLVERR with PRDATA 0 and changes
+nothing. A write to a read-only register is ignored without error. A
 read of a write-only register returns 0 without error.
 
 =========== ============= ======= ==============================================
@@ -304,17 +304,25 @@ register read and an update            the read returns the value before the
 Reset
 -----
 
-``rst_n`` resets the estimator alone, whatever the detector is doing. It
-asserts asynchronously. Its release is synchronized by two flip-flops, so the
-internal reset releases at the second rising edge of ``clk`` at which
-``rst_n`` is sampled high. Call that edge R.
+``rst_n`` resets the estimator alone, whatever the detector is doing. It is
+asynchronous and is synchronized at both edges by two flip-flops, so the
+internal reset asserts at the second rising edge of ``clk`` at which ``rst_n``
+is sampled low (call that edge A) and releases at the second rising edge at
+which it is sampled high. The ports open one edge later, at the third rising
+edge at which ``rst_n`` is sampled high (call that edge R). ``clk`` must run
+while ``rst_n`` is low, and ``rst_n`` must be held low for at least two rising
+edges of ``clk``.
 
-Everything in flight is discarded: queued descriptors, pilot blocks, taps,
-estimates, the status FIFO, all counters and registers, which take their
-reset values. The next slot tag is 0.
+The estimator enters reset just after edge A. Every port output changes only
+just after a rising edge of ``clk``, so a neighbour that keeps running, such
+as the detector on ``m_chn``, never sees a handshake change between its edges.
+A transfer completed at A or earlier is taken and then discarded with
+everything else in flight: queued descriptors, pilot blocks, taps, estimates,
+the status FIFO, all counters and registers, which take their reset values.
+The next slot tag is 0.
 
 ============================== ==================================================
-Port                           From the assertion of rst_n until R
+Port                           From just after A until R
 ============================== ==================================================
 pready                         low
 prdata, pslverr                not defined (pready is low)
@@ -325,14 +333,13 @@ m_chn_tdata, tuser, tlast      not defined (TVALID is low)
 inputs                         ignored
 ============================== ==================================================
 
-The outputs drop as soon as ``rst_n`` falls, before the next clock edge. From
-edge R on, ``pready`` is high. An APB access whose access phase starts before
-R is extended and completes at the first edge after R at which it is sampled
-with ``penable`` high. For example, a setup phase in the first cycle after
-``rst_n`` rises puts the access phase in the cycle ending at R, where
-``pready`` is low, so the access completes one cycle later. The streams accept
-under their own rules from R on, so the earliest pilot beat moves at the edge
-after R, into the input buffer.
+From edge R on, ``pready`` is high. An APB access whose access phase starts
+before R is extended and completes at the first edge after R at which it is
+sampled with ``penable`` high. For example, a setup phase in the first cycle
+after ``rst_n`` rises puts the access phase in the cycle ending at the edge
+before R. ``pready`` is low at that edge and at R, so the access completes at
+the edge after R. The streams accept under their own rules from R on, so the
+earliest pilot beat moves at the edge after R, into the input buffer.
 
 Note that a reset in the middle of a channel packet leaves the detector with a
 packet that has no TLAST, and that the tags start again from 0. Firmware

@@ -22,9 +22,15 @@ exactly one slot at a time.
    APB <--> [bz_ce_ctrl: registers, descriptor FIFO, status FIFO, counters, irq]
 
 Every unit is clocked by ``clk`` and reset by the synchronized internal reset
-(``bz_rst_sync`` in ``bz_ce_top``). Signals are named after the unit that
-drives them: ``ctrl_``, ``in_``, ``idft_``, ``noise_``, ``dft_``, ``out_`` and
-``fft_`` for the transform lanes. Widths and record fields are the localparams
+(``bz_rst_sync`` in ``bz_ce_top``), which asserts and releases just after a
+rising edge. As in the detector, ``pready`` and ``s_pil_tready`` open from a
+flip-flop of their unit (``ctrl_live_q``, ``in_live_q``) one edge after the
+release, and the same flip-flop gates the APB access and the push into the
+ingress buffer.
+
+Signals are named after the unit that drives them: ``ctrl_``, ``in_``,
+``idft_``, ``noise_``, ``dft_``, ``out_`` and ``fft_`` for the transform
+lanes. Widths and record fields are the localparams
 of ``rtl/ce/bz_ce_defs.vh``, register offsets those of ``rtl/ce/bz_ce_regs.vh``.
 The estimator reuses the detector's RAM wrappers, FIFO, reset synchronizer and
 twiddle table (``bz_xf_twiddle_rom``) unchanged, and builds from its own file

@@ -131,8 +131,8 @@ length counts once for each, so ERR_ANT grows by 2. The same holds for the
 channel stream and ERR_CHAN. A packet for a slot whose descriptor is not yet
 queued waits (TREADY low) until it is.
 
-The ingress has an input buffer of 16 beats. ``s_ant_tready`` is high when the
-internal reset has released and that buffer has room. Beats leave the buffer
+The ingress has an input buffer of 16 beats. ``s_ant_tready`` is high from
+edge R of the reset on, whenever that buffer has room. Beats leave the buffer
 for the matched filter when the expected slot's channel is loaded (or that slot
 is erased) and a z buffer is free, so TREADY falls at most 16 beats after the
 ingress has to wait. A discarded packet is accepted at one beat per cycle.
@@ -154,7 +154,7 @@ packet is discarded through TLAST and ERR_CHAN grows by 1. A packet whose tag
 is ahead erases the slots it skipped (ERR_CHAN + 1) and loads the slot of its
 tag. A packet whose tag is behind is discarded through TLAST (ERR_CHAN + 1).
 
-``s_chn_tready`` is high when the internal reset has released, a queued
+``s_chn_tready`` is high from edge R of the reset on, whenever a queued
 descriptor is waiting for its channel, the H^H plane it will write has been
 released by the matched filter (the last block of the slot two before has
 passed it) and the G buffer it will write has been released by the solver (the
@@ -296,7 +296,7 @@ Register map
 ------------
 
 APB4 with 32-bit data and byte addresses. Accesses complete with no wait state
-once the internal reset has released. PSTRB and PPROT are ignored. A read or
+from edge R of the reset on. PSTRB and PPROT are ignored. A read or
 write of an address not listed returns PSLVERR with PRDATA 0 and changes
 nothing. A write to a read-only register is ignored without error.
 
@@ -375,20 +375,29 @@ later.
 Reset
 -----
 
-``rst_n`` resets the whole block. It asserts asynchronously. Its release is
-synchronized by two flip-flops, so the internal reset releases at the second
-rising edge of ``clk`` at which ``rst_n`` is sampled high. Call that edge R.
+``rst_n`` resets the whole block. It is asynchronous and is synchronized at
+both edges by two flip-flops, so the internal reset asserts at the second
+rising edge of ``clk`` at which ``rst_n`` is sampled low (call that edge A)
+and releases at the second rising edge at which it is sampled high. The ports
+open one edge later, at the third rising edge at which ``rst_n`` is sampled
+high (call that edge R). ``clk`` must run while ``rst_n`` is low, and
+``rst_n`` must be held low for at least two rising edges of ``clk``.
 
-While ``rst_n`` is low and until R, ``pready``, ``s_ant_tready``,
-``s_chn_tready``, every ``s_ru_tready`` and ``m_llr_tvalid`` are low and
-``irq`` is low. Everything in flight is discarded: queued descriptors, loaded
-channels, blocks in every buffer, LLRs in the FIFO and all counters and
-registers, which take their reset values. The next slot tag is 0.
+The block enters reset just after edge A. Every port output changes only just
+after a rising edge of ``clk``, so a reset of this block never changes a
+handshake between the edges of a neighbour that keeps running. A transfer
+completed at A or earlier is taken and then discarded with everything else in
+flight: queued descriptors, loaded channels, blocks in every buffer, LLRs in
+the FIFO and all counters and registers, which take their reset values. The
+next slot tag is 0.
+
+From just after A until R, ``pready``, ``s_ant_tready``, ``s_chn_tready``,
+every ``s_ru_tready``, ``m_llr_tvalid`` and ``irq`` are low.
 
 From edge R on, ``pready`` is high. An APB access whose access phase starts
 before R is extended and completes at the first edge after R at which it is
 sampled with ``penable`` high. For example, a setup phase in the first cycle
-after ``rst_n`` rises puts the access phase in the cycle ending at R, where
-``pready`` is low, and the access completes one cycle later. The stream ports
-accept under their own rules from edge R on, so the earliest beat is
-transferred at the edge after R.
+after ``rst_n`` rises puts the access phase in the cycle ending at the edge
+before R. ``pready`` is low at that edge and at R, so the access completes at
+the edge after R. The stream ports accept under their own rules from edge R
+on, so the earliest beat is transferred at the edge after R.

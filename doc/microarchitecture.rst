@@ -15,10 +15,17 @@ everything from the G and z buffers onwards.
                                                  [bz_xform DFT ] <-- soft symbols
    APB <--> [bz_ctrl: registers, descriptor queue, counters, irq]
 
-Every unit is clocked by ``clk`` and reset by the synchronized internal reset
-``rst_n`` (active low, asynchronous assert). Signals are named after the unit
-that drives them: ``ctrl_``, ``chan_``, ``mf_``, ``seq_``, ``sol_``, ``xf_``,
-``dm_``, ``comb_``. Widths and field positions are the localparams of
+Every unit is clocked by ``clk`` and reset by the internal reset ``rst_n``
+(active low), which ``bz_rst_sync`` asserts and releases just after a rising
+edge of ``clk``. A unit that drives ``pready`` or a stream handshake at the
+block's ports opens it from a flip-flop of its own (``ctrl_live_q``,
+``mf_live_q``, ``chan_live_q``, ``lane_live_q``), which the internal reset
+clears and the first edge after the release sets. No unit has a path from its
+``rst_n`` to an output, and an APB access or a beat is never taken while the
+logic behind it is in reset.
+
+Signals are named after the unit that drives them: ``ctrl_``, ``chan_``,
+``mf_``, ``seq_``, ``sol_``, ``xf_``, ``dm_``, ``comb_``. Widths and field positions are the localparams of
 ``rtl/include/bz_defs.vh``. A pulse is high for one cycle per event.
 
 Common modules
@@ -27,7 +34,7 @@ Common modules
 =================== ===============================================================
 Module              Use
 =================== ===============================================================
-bz_rst_sync         two-flop release synchronizer of ``rst_n``
+bz_rst_sync         two-flop synchronizer of both edges of ``rst_n``
 bz_ram_sp           one-port RAM, one access per cycle, read data one cycle later
 bz_ram_dp           one write port and one read port (register file macros)
 bz_fifo             flop FIFO with valid/ready on both sides

@@ -128,7 +128,7 @@ The estimator's erase packet (one beat, TLAST high) is a packet of the wrong
 length and erases its slot, which is the intended outcome. A packet that is
 ahead waits until the descriptor of its tag is queued.
 
-``s_chn_tready`` is high when the internal reset has released, a descriptor
+``s_chn_tready`` is high from edge R of the reset on, whenever a descriptor
 is queued for the packet's slot, a plane pair is free and the inverse can
 take the next subcarrier. The last condition only bites while the power unit
 runs a slot's beta step, which takes no new subcarriers for up to about 300
@@ -202,7 +202,7 @@ Registers
 ---------
 
 APB4 with 32-bit data and byte addresses. Accesses complete with no wait state
-once the internal reset has released. PSTRB and PPROT are ignored. A read or
+from edge R of the reset on. PSTRB and PPROT are ignored. A read or
 write of an address that is not listed returns PSLVERR with PRDATA 0 and
 changes nothing. A write to a read-only register is ignored without error. A
 read of a write-only register returns 0 without error.
@@ -331,16 +331,24 @@ Reset
 -----
 
 ``rst_n`` resets the precoder alone, whatever the other blocks are doing. It
-asserts asynchronously. Its release is synchronized by two flip-flops, so the
-internal reset releases at the second rising edge of ``clk`` at which
-``rst_n`` is sampled high. Call that edge R.
+is asynchronous and is synchronized at both edges by two flip-flops, so the
+internal reset asserts at the second rising edge of ``clk`` at which ``rst_n``
+is sampled low (call that edge A) and releases at the second rising edge at
+which it is sampled high. The ports open one edge later, at the third rising
+edge at which ``rst_n`` is sampled high (call that edge R). ``clk`` must run
+while ``rst_n`` is low, and ``rst_n`` must be held low for at least two rising
+edges of ``clk``.
 
-Everything in flight is discarded: queued descriptors, slots, blocks, the
-status FIFO, all counters and registers, which take their reset values, and
-both limit tables, which return to 0xFFFF. The next slot tag is 0.
+The precoder enters reset just after edge A. Every port output changes only
+just after a rising edge of ``clk``, so the estimator and the antenna side,
+which keep running, never see a handshake change between their edges. A
+transfer completed at A or earlier is taken and then discarded with
+everything else in flight: queued descriptors, slots, blocks, the status
+FIFO, all counters and registers, which take their reset values, and both
+limit tables, which return to 0xFFFF. The next slot tag is 0.
 
 ============================== ==================================================
-Port                           From the assertion of rst_n until R
+Port                           From just after A until R
 ============================== ==================================================
 pready                         low
 prdata, pslverr                not defined (pready is low)
@@ -351,10 +359,10 @@ m_ant_tdata, tuser, tlast      not defined (TVALID is low)
 inputs                         ignored
 ============================== ==================================================
 
-The outputs drop as soon as ``rst_n`` falls. From edge R on, ``pready`` is
-high. An APB access whose access phase starts before R is extended and
-completes at the first edge after R at which it is sampled with ``penable``
-high. The streams accept under their own rules from R on. A channel beat
+From edge R on, ``pready`` is high. An APB access whose access phase starts
+before R is extended and completes at the first edge after R at which it is
+sampled with ``penable`` high. The streams accept under their own rules from
+R on, so the earliest beat is transferred at the edge after R. A channel beat
 offered in the first cycle after R waits for a descriptor, because the queue
 is empty after reset.
 

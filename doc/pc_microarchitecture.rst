@@ -21,6 +21,13 @@ every signal is named after the unit that drives it (``ld_``, ``inv_``,
 ``pow_``, ``sym_``, ``ant_``, ``ctl_``). Widths and record layouts are the
 localparams of ``rtl/pc/bz_pc_defs.vh``.
 
+The reset synchronizer asserts and releases the internal reset just after a
+rising edge of ``clk``. ``pready``, ``s_chn_tready`` and ``s_sym_tready`` open
+from a flip-flop of their unit (``ctrl_live_q``, ``ld_live_q``,
+``sym_live_q``) one edge after the release, so no unit has a path from its
+``rst_n`` to an output. The same flip-flop gates the APB access, and in the
+symbols unit the framer's view of the port.
+
 Slots, tokens and pairs
 -----------------------
 
