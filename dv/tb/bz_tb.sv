@@ -13,6 +13,9 @@ module bz_tb;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // The sources go idle only once the block is in reset, so beats are still
+  // offered in the cycles between the fall of rst_n and edge A.
+  logic source_rst_n = 1'b1;
 
   // 480 MHz, period 2.083 ns
   always begin
@@ -102,7 +105,7 @@ module bz_tb;
       .NAME  ("ant")
   ) u_ant (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ant_tvalid),
       .tready(s_ant_tready),
       .tdata (s_ant_tdata),
@@ -116,7 +119,7 @@ module bz_tb;
       .NAME  ("chn")
   ) u_chn (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_chn_tvalid),
       .tready(s_chn_tready),
       .tdata (s_chn_tdata),
@@ -154,6 +157,17 @@ module bz_tb;
       .llr_tvalid(m_llr_tvalid),
       .llr_tready(m_llr_tready),
       .llr_tuser (m_llr_tuser)
+  );
+
+  bz_tb_reset_mon #(
+      .Width(4),
+      .Names("irq s_ant_tready s_chn_tready m_llr_tvalid")
+  ) u_reset_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pready    (pready),
+      .handshakes({irq, s_ant_tready, s_chn_tready, m_llr_tvalid}),
+      .pslverr   (pslverr)
   );
 
   typedef int int_queue[$];
@@ -629,15 +643,16 @@ module bz_tb;
   task automatic release_reset();
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
   endtask
 
-  // Checks the cycles out of reset: edges E1 and R see no ready and no LLR
-  // valid, the access started at release has its access phase at R and
-  // completes at the edge after R.
+  // Checks the cycles out of reset: edges E1, E2 and R see no ready and no
+  // LLR valid, the access started at release has its access phase at E2 and
+  // is extended through R, and it completes at the edge after R.
   task automatic probe_release();
-    for (int edge_index = 1; edge_index <= 3; edge_index++) begin
+    for (int edge_index = 1; edge_index <= 4; edge_index++) begin
       @(posedge clk);
-      if (edge_index <= 2) begin
+      if (edge_index <= 3) begin
         check("reset", !pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq,
               $sformatf(
               "edge %0d after release: pready %0d ant_tready %0d chn_tready %0d llr_tvalid %0d irq %0d",
@@ -648,7 +663,7 @@ module bz_tb;
               m_llr_tvalid,
               irq
               ));
-        check("reset", psel && (penable == (edge_index == 2)), $sformatf(
+        check("reset", psel && (penable == (edge_index >= 2)), $sformatf(
               "edge %0d after release: APB psel %0d penable %0d", edge_index, psel, penable));
       end else begin
         check("reset", pready && psel && penable, $sformatf(
@@ -693,10 +708,13 @@ module bz_tb;
     $display("[tb] case %s: reset at cycle %0d after %0d LLR beats, %0d antenna beats", case_name,
              u_mon.cycle, u_mon.llr_beats, u_mon.ant_beats);
 
-    // The reset asserts asynchronously, so the ports drop before the next edge.
+    // The block runs on up to edge A, the second edge that samples rst_n low,
+    // and its ports drop just after it.
+    repeat (2) @(posedge clk);
     #0.1;
+    source_rst_n = 1'b0;
     check("reset", !pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq, $sformatf(
-          "0.1 ns into reset: pready %0d ant_tready %0d chn_tready %0d llr_tvalid %0d irq %0d",
+          "just after edge A: pready %0d ant_tready %0d chn_tready %0d llr_tvalid %0d irq %0d",
           pready,
           s_ant_tready,
           s_chn_tready,
@@ -711,7 +729,8 @@ module bz_tb;
     // edge, so the assertions wait until that edge has passed.
     $assertoff(0, u_dut);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    source_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_dut);
 
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "[tb] +case_dir= is required");
@@ -730,6 +749,8 @@ module bz_tb;
     void'($value$plusargs("max_ant_stall=%d", max_ant_stall));
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
     reset_test = $test$plusargs("reset_test");
+    u_reset_mon.block_name = "bz_central_top";
+    u_reset_mon.armed = reset_test;
     ant_spread = $test$plusargs("ant_spread");
     if (sink_mode == "ready") ready_pct = 100;
 
@@ -801,7 +822,13 @@ module bz_tb;
       u_sb.final_check();
     end
 
-    if (reset_test) check("reset", probe_done, "the reset release was not probed");
+    if (reset_test) begin
+      check("reset", probe_done, "the reset release was not probed");
+      check("reset_timing", u_reset_mon.failures == 0 && u_reset_mon.releases == 2 &&
+            u_reset_mon.quiet_edges > 0 && u_reset_mon.changes > 0, $sformatf(
+            "%0d port timing failures, %0d releases, %0d edges in reset, %0d output changes",
+            u_reset_mon.failures, u_reset_mon.releases, u_reset_mon.quiet_edges, u_reset_mon.changes));
+    end
 
     // targets
     u_mon.report(case_name);

@@ -17,4 +17,5 @@ dv/tb/bz_tb_axis_src.sv
 dv/tb/bz_tb_llr_sink.sv
 dv/tb/bz_tb_llr_sb.sv
 dv/tb/bz_tb_monitor.sv
+dv/tb/bz_tb_reset_mon.sv
 dv/tb/bz_tb.sv

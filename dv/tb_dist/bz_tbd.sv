@@ -12,6 +12,9 @@ module bz_tbd;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // The radio units go idle only once the block is in reset, so frames are
+  // still offered in the cycles between the fall of rst_n and edge A.
+  logic source_rst_n = 1'b1;
 
   // 480 MHz, period 2.083 ns
   always begin
@@ -89,7 +92,7 @@ module bz_tbd;
       .UNIT(0)
   ) u_ru0 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[0]),
       .tready(s_ru_tready[0]),
       .tdata (s_ru_tdata[63:0]),
@@ -100,7 +103,7 @@ module bz_tbd;
       .UNIT(1)
   ) u_ru1 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[1]),
       .tready(s_ru_tready[1]),
       .tdata (s_ru_tdata[127:64]),
@@ -111,7 +114,7 @@ module bz_tbd;
       .UNIT(2)
   ) u_ru2 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[2]),
       .tready(s_ru_tready[2]),
       .tdata (s_ru_tdata[191:128]),
@@ -122,7 +125,7 @@ module bz_tbd;
       .UNIT(3)
   ) u_ru3 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[3]),
       .tready(s_ru_tready[3]),
       .tdata (s_ru_tdata[255:192]),
@@ -157,14 +160,17 @@ module bz_tbd;
   assert property (llr_held)
   else $error("[tbd] LLR beat changed or dropped while held by backpressure");
 
-  // From a random start the flops take their reset value only at the first
-  // clock edge, so this check starts after it.
-  bit reset_checks = 0;
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) reset_checks && !rst_n |-> !pready && s_ru_tready == 0 &&
-                   !m_llr_tvalid && !irq)
-  else $error("[tbd] port active while rst_n is low");
+  // Ports quiet from edge A to edge R and changing only at rising edges
+  bz_tb_reset_mon #(
+      .Width(6),
+      .Names("irq s_ru_tready[3:0] m_llr_tvalid")
+  ) u_reset_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pready    (pready),
+      .handshakes({irq, s_ru_tready, m_llr_tvalid}),
+      .pslverr   (pslverr)
+  );
 
   // run settings
   string        case_dir;
@@ -851,7 +857,8 @@ module bz_tbd;
   endfunction
 
   // Waits until LLRs flow while a radio unit is inside a frame, then resets
-  // between clock edges. The ports must drop before the next edge.
+  // a third of a period after an edge. The ports must hold up to edge A and
+  // drop just after it.
   task automatic cut_by_reset();
     int waited;
     waited = 0;
@@ -864,9 +871,11 @@ module bz_tbd;
     #0.7 rst_n = 1'b0;
     $display("[tbd] case %s: reset at cycle %0d after %0d LLR beats and %0d RU beats", case_name,
              bz_tbd_pkg::cycle, llr_beats, ru_beats);
+    repeat (2) @(posedge clk);
     #0.1;
+    source_rst_n = 1'b0;
     check(!pready && s_ru_tready == 0 && !m_llr_tvalid && !irq, $sformatf(
-          "0.1 ns into reset: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
+          "just after edge A: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
           pready,
           s_ru_tready,
           m_llr_tvalid,
@@ -874,13 +883,13 @@ module bz_tbd;
           ));
   endtask
 
-  // The first access after the release starts at once. Edges 1 and 2 after
-  // the release see no ready and no LLR valid, and the access completes at
-  // the edge after R.
+  // The first access after the release starts at once. Edges 1, 2 and R
+  // after the release see no ready and no LLR valid, and the access, extended
+  // through R, completes at the edge after R.
   task automatic probe_release();
-    for (int edge_index = 1; edge_index <= 3; edge_index++) begin
+    for (int edge_index = 1; edge_index <= 4; edge_index++) begin
       @(posedge clk);
-      if (edge_index <= 2) begin
+      if (edge_index <= 3) begin
         check(!pready && s_ru_tready == 0 && !m_llr_tvalid && !irq, $sformatf(
               "edge %0d after release: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
               edge_index,
@@ -889,7 +898,7 @@ module bz_tbd;
               m_llr_tvalid,
               irq
               ));
-        check(psel && (penable == (edge_index == 2)), $sformatf(
+        check(psel && (penable == (edge_index >= 2)), $sformatf(
               "edge %0d after release: APB psel %0d penable %0d", edge_index, psel, penable));
       end else begin
         check(pready && psel && penable, $sformatf(
@@ -925,9 +934,9 @@ module bz_tbd;
     // sees no falling edge, so the assertions wait for the first clock edge.
     $assertoff(0, u_dut);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    source_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_dut);
-    reset_checks = 1;
 
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "[tbd] +case_dir= is required");
     if (!$value$plusargs("case=%s", case_name)) case_name = case_dir;
@@ -937,6 +946,8 @@ module bz_tbd;
     void'($value$plusargs("watchdog=%d", watchdog));
     if (sink_mode == "ready") ready_pct = 100;
     reset_test = $test$plusargs("reset_test");
+    u_reset_mon.block_name = "bz_distributed_top";
+    u_reset_mon.armed = reset_test;
     void'($value$plusargs("max_errors=%d", u_sb.max_errors));
     void'($value$plusargs("ru_pace=%s", ru_pace));
     void'($value$plusargs("ru_lead=%d", ru_lead));
@@ -977,6 +988,7 @@ module bz_tbd;
     repeat (10) @(posedge clk);
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
 
     if (reset_test) begin
       fork : first_run
@@ -989,6 +1001,7 @@ module bz_tbd;
       restart_models();
       @(posedge clk);
       #0.3 rst_n = 1'b1;
+      source_rst_n = 1'b1;
       fork
         probe_release();
       join_none
@@ -1016,6 +1029,11 @@ module bz_tbd;
       u_sb.final_check();
     end
     report_measurements();
+    if (reset_test)
+      check(u_reset_mon.failures == 0 && u_reset_mon.releases == 2 && u_reset_mon.quiet_edges > 0 &&
+            u_reset_mon.changes > 0, $sformatf(
+            "%0d port timing failures, %0d releases, %0d edges in reset, %0d output changes",
+            u_reset_mon.failures, u_reset_mon.releases, u_reset_mon.quiet_edges, u_reset_mon.changes));
 
     $display("[tbd] case %s: %0d cycles, %0d RU beats, %0d LLR beats, %0d stalled LLR cycles",
              case_name, bz_tbd_pkg::cycle, ru_beats, llr_beats, u_sink.stall_cycles);

@@ -11,6 +11,7 @@ dv/checkers/bz_xform_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_llr_sink.sv
 dv/tb/bz_tb_llr_sb.sv
+dv/tb/bz_tb_reset_mon.sv
 dv/tb_dist/bz_tbd_pkg.sv
 dv/tb_dist/bz_tbd_ru_src.sv
 dv/tb_dist/bz_tbd.sv
