@@ -14,6 +14,9 @@ module bz_ce_tb;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // The pilot source goes idle only once the estimator is in reset, so beats
+  // are still offered in the cycles between the fall of rst_n and edge A.
+  logic source_rst_n = 1'b1;
 
   // 480 MHz
   always begin
@@ -87,7 +90,7 @@ module bz_ce_tb;
 
   bz_ce_tb_pil_src u_pil (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_pil_tvalid),
       .tready(s_pil_tready),
       .tdata (s_pil_tdata),
@@ -109,6 +112,21 @@ module bz_ce_tb;
       .tdata (m_chn_tdata),
       .tuser (m_chn_tuser),
       .tlast (m_chn_tlast)
+  );
+
+  // Ports quiet from edge A to edge R and changing only at rising edges. The
+  // input buffer is empty after a reset, so s_pil_tready is high at the
+  // edge after R.
+  bz_tb_reset_mon #(
+      .Width(3),
+      .Names("irq s_pil_tready m_chn_tvalid"),
+      .ReadyAfterRelease(3'b010)
+  ) u_reset_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pready    (pready),
+      .handshakes({irq, s_pil_tready, m_chn_tvalid}),
+      .pslverr   (pslverr)
   );
 
   // run settings
@@ -201,6 +219,13 @@ module bz_ce_tb;
 
   // case files
   import bz_tb_text_pkg::split_line;
+
+  function automatic bit reset_line(input int index);
+    string words[$];
+    if (index >= script_line.size()) return 0;
+    split_line(script_line[index], words);
+    return words[0] == "reset";
+  endfunction
 
   task automatic load_script(input string path);
     int fd;
@@ -380,7 +405,11 @@ module bz_ce_tb;
         "pkt": begin
           parse_packet(pc, user, count, cycles);
           if (prestarted != pc) u_pil.start(user, count, cycles);
-          u_pil.wait_done();
+          // A packet followed by a reset is cut by it half way, so that pilot
+          // beats still flow when rst_n falls.
+          if (reset_line(pc + 1))
+            while (u_pil.active && u_pil.packet_sent < count / 2) @(posedge clk);
+          else u_pil.wait_done();
         end
         "gap": repeat (words[1].atoi()) @(posedge clk);
         "sink_hold": u_sink.set_hold(words[1].atoi() != 0);
@@ -410,8 +439,9 @@ module bz_ce_tb;
     end
   endtask
 
-  // The reset falls between clock edges at an offset set by the seed and
-  // drops the ready, valid and interrupt outputs before the next edge.
+  // The reset falls between clock edges at an offset set by the seed. The
+  // estimator runs on up to edge A, the second edge that samples rst_n low,
+  // and drops its ready, valid and interrupt outputs just after it.
   task automatic assert_reset();
     @(posedge clk);
     case ($unsigned(
@@ -423,9 +453,11 @@ module bz_ce_tb;
     endcase
     $display("[tb] case %s: reset at cycle %0d, %0d channel beats and %0d status entries seen",
              case_name, cycle, u_sb.chn_seen, u_sb.stat_seen);
+    repeat (2) @(posedge clk);
     #0.1;
+    source_rst_n = 1'b0;
     check(!pready && !s_pil_tready && !m_chn_tvalid && !irq, $sformatf(
-          "0.1 ns into reset: pready %0d s_pil_tready %0d m_chn_tvalid %0d irq %0d",
+          "just after edge A: pready %0d s_pil_tready %0d m_chn_tvalid %0d irq %0d",
           pready,
           s_pil_tready,
           m_chn_tvalid,
@@ -441,13 +473,15 @@ module bz_ce_tb;
     // release just after an edge, so a whole cycle follows before E1
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
     release_time = $realtime - 0.3;
   endtask
 
   // In the first cycle after the release, or a cycle or two later as the seed
-  // picks, the next pilot packet is offered and ID is read. The read's
-  // access phase must complete at the edge after R (edge 3 counted from the
-  // release) or with no wait state once R has passed.
+  // picks, the next pilot packet is offered and ID is read. R is edge 3
+  // counted from the release. The read's access phase is extended through R
+  // and completes at the edge after R, or has no wait state once R has
+  // passed.
   task automatic probe_release();
     logic [7:0] user;
     int count;
@@ -478,7 +512,7 @@ module bz_ce_tb;
     done_edge = int'(($realtime - release_time) / ClockPeriod);
     check(!err && value == CE_ID_VALUE, $sformatf(
           "ID read out of reset: %08h, PSLVERR %0d", value, err));
-    check(done_edge == (start_edge + 2 > 3 ? start_edge + 2 : 3), $sformatf(
+    check(done_edge == (start_edge + 2 > 4 ? start_edge + 2 : 4), $sformatf(
           "ID read started %0d edges after the release completed at edge %0d", start_edge, done_edge
           ));
     $display("[tb] case %s: access started %0d edges after the release completed at edge %0d%s",
@@ -533,7 +567,8 @@ module bz_ce_tb;
     // edge, so the assertions wait until that edge has passed.
     $assertoff(0, u_dut);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    source_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_dut);
 
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "[tb] +case_dir= is required");
@@ -550,6 +585,8 @@ module bz_ce_tb;
     if (sink_mode == "ready") ready_pct = 100;
 
     load_script({case_dir, "/script.txt"});
+    u_reset_mon.block_name = "bz_ce_top";
+    foreach (script_line[i]) if (reset_line(i)) u_reset_mon.armed = 1;
     u_pil.load({case_dir, "/pilots.txt"});
     u_sb.case_name = case_name;
     u_sb.load_channel({case_dir, "/chn.txt"});
@@ -564,6 +601,7 @@ module bz_ce_tb;
     repeat (10) @(posedge clk);
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
     cycle = 0;
     idle_cycles = 0;
 
@@ -593,6 +631,12 @@ module bz_ce_tb;
                pc < script_number.size() ? script_number[pc] : -1, script_line.size());
     end
     u_sb.final_check();
+    if (u_reset_mon.armed)
+      check(u_reset_mon.failures == 0 && u_reset_mon.releases == resets + 1 &&
+            u_reset_mon.quiet_edges > 0 && u_reset_mon.changes > 0, $sformatf(
+            "%0d port timing failures, %0d releases after %0d resets, %0d edges in reset, %0d output changes",
+            u_reset_mon.failures, u_reset_mon.releases, resets, u_reset_mon.quiet_edges,
+            u_reset_mon.changes));
 
     // targets
     $display(

@@ -13,6 +13,7 @@ dv/checkers/bz_ce_fft_chk.sv
 dv/checkers/bz_ce_cover_chk.sv
 dv/checkers/bz_ce_formal_props_chk.sv
 dv/tb/bz_tb_apb_master.sv
+dv/tb/bz_tb_reset_mon.sv
 dv/ce_tb/bz_ce_tb_pil_src.sv
 dv/ce_tb/bz_ce_tb_chn_sink.sv
 dv/ce_tb/bz_ce_tb_sb.sv

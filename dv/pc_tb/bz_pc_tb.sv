@@ -34,6 +34,9 @@ module bz_pc_tb;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // The sources go idle only once the precoder is in reset, so beats are
+  // still offered in the cycles between the fall of rst_n and edge A.
+  logic source_rst_n = 1'b1;
 
   // 480 MHz
   always begin
@@ -120,7 +123,7 @@ module bz_pc_tb;
       .UserWidth(4)
   ) u_chn (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_chn_tvalid),
       .tready(s_chn_tready),
       .tdata (s_chn_tdata),
@@ -133,7 +136,7 @@ module bz_pc_tb;
       .UserWidth(8)
   ) u_sym (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_sym_tvalid),
       .tready(s_sym_tready),
       .tdata (s_sym_tdata),
@@ -155,6 +158,18 @@ module bz_pc_tb;
       .tdata (m_ant_tdata),
       .tuser (m_ant_tuser),
       .tlast (m_ant_tlast)
+  );
+
+  // Ports quiet from edge A to edge R and changing only at rising edges
+  bz_tb_reset_mon #(
+      .Width(4),
+      .Names("irq s_chn_tready s_sym_tready m_ant_tvalid")
+  ) u_reset_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pready    (pready),
+      .handshakes({irq, s_chn_tready, s_sym_tready, m_ant_tvalid}),
+      .pslverr   (pslverr)
   );
 
   // run settings
@@ -358,6 +373,13 @@ module bz_pc_tb;
 
   // case files
   import bz_tb_text_pkg::split_line;
+
+  function automatic bit reset_line(input int index);
+    string words[$];
+    if (index >= script_line.size()) return 0;
+    split_line(script_line[index], words);
+    return words[0] == "reset";
+  endfunction
 
   task automatic load_script(input string path);
     int fd;
@@ -756,10 +778,22 @@ module bz_pc_tb;
     end
   endtask
 
-  // The reset falls between clock edges at an offset set by the seed and
-  // drops the ready, valid and interrupt outputs before the next edge.
+  // The reset falls between clock edges at an offset set by the seed. The
+  // precoder runs on up to edge A, the second edge that samples rst_n low,
+  // and drops its ready, valid and interrupt outputs just after it.
   task automatic assert_reset();
-    @(posedge clk);
+    int waited;
+
+    // Fall in a cycle in which a channel or symbol beat moves and an antenna
+    // beat is offered, where the script gets there within the wait.
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(((s_chn_tvalid && s_chn_tready) || (s_sym_tvalid && s_sym_tready)) && m_ant_tvalid)
+               && waited < 20000);
+    check(((s_chn_tvalid && s_chn_tready) || (s_sym_tvalid && s_sym_tready)) && m_ant_tvalid,
+          "no cycle with beats flowing in and out before the reset");
     case ($unsigned(
         seed + resets
     ) % 3)
@@ -769,9 +803,11 @@ module bz_pc_tb;
     endcase
     $display("[tb] case %s: reset at cycle %0d, %0d antenna beats and %0d status entries seen",
              case_name, cycle, u_sb.ant_seen, u_sb.stat_seen);
+    repeat (2) @(posedge clk);
     #0.1;
+    source_rst_n = 1'b0;
     check(!pready && !s_chn_tready && !s_sym_tready && !m_ant_tvalid && !irq, $sformatf(
-          "0.1 ns into reset: pready %0d s_chn_tready %0d s_sym_tready %0d m_ant_tvalid %0d irq %0d",
+          "just after edge A: pready %0d s_chn_tready %0d s_sym_tready %0d m_ant_tvalid %0d irq %0d",
           pready,
           s_chn_tready,
           s_sym_tready,
@@ -790,6 +826,7 @@ module bz_pc_tb;
     // release just after an edge, so a whole cycle follows before E1
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
     release_time = $realtime - 0.3;
   endtask
 
@@ -801,9 +838,9 @@ module bz_pc_tb;
 
   // In the first cycle after the internal reset releases, or a cycle or two
   // later as the seed picks, the next channel and symbol packets are offered
-  // and ID is read. The read's access phase must complete at the edge after
-  // R (edge 3 counted from the release) or with no wait state once R has
-  // passed.
+  // and ID is read. R is edge 3 counted from the release. The read's access
+  // phase is extended through R and completes at the edge after R, or has no
+  // wait state once R has passed.
   task automatic probe_release();
     logic [7:0] user;
     int count;
@@ -832,7 +869,7 @@ module bz_pc_tb;
     done_edge = int'(($realtime - release_time) / ClockPeriod);
     check(!err && value == IdValue, $sformatf(
           "ID read out of reset: %08h, PSLVERR %0d", value, err));
-    check(done_edge == (start_edge + 2 > 3 ? start_edge + 2 : 3), $sformatf(
+    check(done_edge == (start_edge + 2 > 4 ? start_edge + 2 : 4), $sformatf(
           "ID read started %0d edges after the release completed at edge %0d", start_edge, done_edge
           ));
     $display(
@@ -922,7 +959,8 @@ module bz_pc_tb;
     // edge, so the assertions wait until that edge has passed.
     $assertoff(0, u_dut);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    source_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_dut);
 
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "[tb] +case_dir= is required");
@@ -946,6 +984,8 @@ module bz_pc_tb;
     if (sink_mode == "ready") ready_pct = 100;
 
     load_script({case_dir, "/script.txt"});
+    u_reset_mon.block_name = "bz_pc_top";
+    foreach (script_line[i]) if (reset_line(i)) u_reset_mon.armed = 1;
     u_chn.load({case_dir, "/chn.txt"});
     u_sym.load({case_dir, "/sym.txt"});
     u_chn.configure(chn_mode, burst_pct, seed * 5 + 1);
@@ -967,6 +1007,7 @@ module bz_pc_tb;
     repeat (10) @(posedge clk);
     @(posedge clk);
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
     cycle = 0;
     idle_cycles = 0;
 
@@ -1005,6 +1046,12 @@ module bz_pc_tb;
                pc < script_number.size() ? script_number[pc] : -1, script_line.size());
     end
     u_sb.final_check();
+    if (u_reset_mon.armed)
+      check(u_reset_mon.failures == 0 && u_reset_mon.releases == resets + 1 &&
+            u_reset_mon.quiet_edges > 0 && u_reset_mon.changes > 0, $sformatf(
+            "%0d port timing failures, %0d releases after %0d resets, %0d edges in reset, %0d output changes",
+            u_reset_mon.failures, u_reset_mon.releases, resets, u_reset_mon.quiet_edges,
+            u_reset_mon.changes));
 
     // targets
     $display(

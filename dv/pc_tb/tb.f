@@ -14,6 +14,7 @@ dv/checkers/bz_pc_inv_props_chk.sv
 dv/checkers/bz_pc_formal_props_chk.sv
 dv/checkers/bz_pc_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
+dv/tb/bz_tb_reset_mon.sv
 dv/pc_tb/bz_pc_tb_src.sv
 dv/pc_tb/bz_pc_tb_ant_sink.sv
 dv/pc_tb/bz_pc_tb_sb.sv
