@@ -66,17 +66,27 @@ Reset in mid-traffic
 --------------------
 
 A ``reset`` line drops ``rst_n`` between two clock edges, at 0.4, 0.9 or 1.6 ns
-after the edge as the seed picks, and holds it low for 4 to 7 edges. The
-testbench checks 0.1 ns later that ``pready``, ``s_pil_tready``,
-``m_chn_tvalid`` and ``irq`` are already low, and moves the scoreboard to the
-next part of ``chn.txt`` and ``status.txt``. It releases ``rst_n`` 0.3 ns
-after an edge (call it edge 0, so R is edge 2). Then, 0, 1 or 2 edges after
-the release (the seed modulo 3), it offers the first beat of the script's next
-``pkt`` and starts an APB read of ID in the same cycle. The read must return
-0x43450100 without PSLVERR and complete exactly at edge ``max(3, start + 2)``,
-that is, extended over R when it starts before R and without a wait state
-after. The pilot beat must be held until the block takes it, and the rest of
-the case must match the model.
+after the edge as the seed picks, and holds it low for 4 to 7 edges. A
+``pkt`` line just before the ``reset`` is cut by it half way, so pilot beats
+still move when ``rst_n`` falls. The pilot source keeps offering beats until
+edge A (the second edge that samples ``rst_n`` low). Just after A the
+testbench checks that ``pready``, ``s_pil_tready``, ``m_chn_tvalid`` and
+``irq`` are low, and moves the scoreboard to the next part of ``chn.txt`` and
+``status.txt``. It releases ``rst_n`` 0.3 ns after an edge (call it edge 0,
+so R is edge 3). Then, 0, 1 or 2 edges after the release (the seed modulo 3),
+it offers the first beat of the script's next ``pkt`` and starts an APB read
+of ID in the same cycle. The read must return 0x43450100 without PSLVERR and
+complete exactly at edge ``max(4, start + 2)``, that is, extended over R when
+it starts before R and without a wait state after. The pilot beat must be
+held until the block takes it, and the rest of the case must match the model.
+
+The detector's reset monitor runs in every case with a ``reset`` line. It
+fails the run when ``pready``, ``pslverr``, ``irq``, ``s_pil_tready`` or
+``m_chn_tvalid`` changes between clock edges, when any of them but
+``pslverr`` is high from the edge after A up to R, when ``pready`` is low
+after R, or when ``s_pil_tready`` is low at the edge after R, where the input
+buffer is empty. The detector's test plan (section Reset runs) gives the
+details.
 
 Runs
 ----

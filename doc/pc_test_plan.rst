@@ -77,6 +77,16 @@ take ``reset_mid`` through its release offsets. ``make measure-pc-perf`` runs
 the line-rate cases of ``dv/tests/cases/pc/perf`` and judges the targets of
 the interface specification (section Performance).
 
+In ``reset_mid`` the channel and symbol sources keep offering beats until
+edge A, the second edge that samples ``rst_n`` low. ``rst_n`` is released
+0.3 ns after an edge, so R is the third edge after the release, and the ID
+read started 0, 1 or 2 edges after the release must complete at edge
+``max(4, start + 2)``. The detector's reset monitor also runs in this case
+(see the detector's test plan, section Reset runs). It fails the run when
+``pready``, ``pslverr``, ``irq``, a TREADY or ``m_ant_tvalid`` changes between
+clock edges, when any of them but ``pslverr`` is high from the edge after A up
+to R, or when ``pready`` is low after R.
+
 Cases
 -----
 
@@ -116,8 +126,10 @@ out_sat              full-scale output, OUT_SAT counted, none in erased
                      blocks
 regs                 the register map, reset values, unlisted addresses,
                      counter clears, IRQ_ENABLE and the interrupt line
-reset_mid            reset in mid-slot, then an APB access and a beat on each
-                     stream in the first cycle after reset ends
+reset_mid            reset in mid-slot, in a cycle in which a channel or
+                     symbol beat moves in and an antenna beat is offered,
+                     then an APB access and a beat on each stream in the
+                     first cycle after reset ends
 mixed                random slots drawn on the seed
 mixed_long           sixteen random slots at every N with up to six blocks,
                      limits spread over 10 dB, three descriptors ahead

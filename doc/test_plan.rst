@@ -180,9 +180,37 @@ channel packet of one beat, expected or stale   ``err_chn_one_beat``
 slot with user mask 0                           ``mask_zero``
 full-scale inactive users                       ``inactive_full``
 reset in mid-traffic, access right after reset  ``slot_switch@random@6@reset``,
-                                                ``mod_n64@freeze@7@reset``, ``dist_skew@reset``,
+                                                ``mod_n64@freeze@7@reset``,
+                                                ``slot_switch@ready@8@reset``, ``dist_skew@reset``,
                                                 ``dist_drop_g@reset``
 =============================================== ===================================================
+
+Reset runs
+----------
+
+A reset run waits until beats move on the input streams and LLRs leave, and
+then drops ``rst_n`` between two edges, 0.4, 0.9 or 1.6 ns after the edge as
+the seed modulo 3 picks (0.7 ns in the distributed build). The sources keep
+offering beats until edge A, the second edge that samples ``rst_n`` low, and
+go idle just after it. ``rst_n`` is released 0.3 ns after an edge, so R is
+the third edge after the release. The testbench then checks the following:
+
+* ``pready``, ``pslverr``, ``irq`` and every TREADY and TVALID of the block
+  change only in the time step of a rising edge of ``clk``. In a zero-delay
+  simulation this is the step a change must fall in, so an output that
+  follows ``rst_n`` between edges fails the run.
+* ``pready``, ``irq`` and every TREADY and TVALID are low at every edge from
+  the one after A up to R, and ``pready`` is high at every other edge after
+  the first reset.
+* An APB access whose setup phase is in the first cycle after the release is
+  extended through R and completes at the edge after R.
+* After the release the case runs again from the start and must match the
+  model.
+
+The monitor, ``dv/tb/bz_tb_reset_mon.sv``, is shared by every top-level
+testbench, and its failures count as the ``reset_timing`` check. A reset run
+also fails when the monitor saw no output change, no edge in reset or fewer
+releases than the run has resets, so a monitor that did not run cannot pass.
 
 The combiner's progress bounds are checked at the ports, where an erase shows
 as a rise of ``irq`` with only the RU_LATE interrupt enabled. In

@@ -10,13 +10,14 @@ TB_MODEL_SRC := $(wildcard dv/model/gen.py dv/model/bzmodel/*.py)
 # Every case of the central build (the dist_ cases are the distributed
 # build's) runs once with a random sink. The extra runs add an always-ready
 # sink, mid-pass freezes and resets in mid-traffic. A run is CASE@SINK@SEED,
-# with @reset for a reset test.
+# with @reset for a reset test, whose seed modulo 3 picks where rst_n falls
+# between two edges.
 ifndef TOP_CASES
 TOP_CASES := $(filter-out dist_%,$(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json)))))
 endif
 TOP_SEED ?= 1
 TOP_EXTRA_RUNS ?= smoke@ready@2 multipass@freeze@3 mod_n128@freeze@4 mixed@ready@5 \
-	slot_switch@random@6@reset mod_n64@freeze@7@reset
+	slot_switch@random@6@reset mod_n64@freeze@7@reset slot_switch@ready@8@reset
 TOP_RUNS ?= $(foreach c,$(TOP_CASES),$(c)@$(or $(TB_SINK_$(c)),random)@$(TOP_SEED)) \
 	$(foreach r,$(TOP_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(TOP_CASES)),$(r)))
 
