@@ -53,9 +53,9 @@ set_load 2.0 [all_outputs]
 # are timed like data. Only at a top is rst_n the board's reset, with no
 # timing relation to clk, and there it reaches nothing but the synchronizer's
 # first flop, which samples it. That one arc is false. The pattern matches
-# the flattened name of that flop (u_rst_sync.sync_q[0]), which only the tops
+# the flattened name of that flop (u_rst_sync.rst_meta_q), which only the tops
 # contain, so no unit gets the exception.
-set reset_sync_first [get_cells -quiet {u_rst_sync.sync_q\[0\]*}]
+set reset_sync_first [get_cells -quiet {u_rst_sync.rst_meta_q*}]
 if {[llength $reset_sync_first] > 0} {
   set_false_path -from [get_ports rst_n] -to $reset_sync_first
 }
