@@ -235,6 +235,8 @@ module bz_comb (
   // With all four absent no unit can be late yet, so the frame waits for a
   // header.
   wire [BZ_NRU-1:0] comb_present = ~comb_absent_q;
+  wire comb_all_absent = &comb_absent_q;
+  wire comb_any_head = |comb_lane_head;
   wire comb_one_present = (comb_present != {BZ_NRU{1'b0}}) &&
       ((comb_present & (comb_present - 1'b1)) == {BZ_NRU{1'b0}});
   wire comb_g_next = !comb_in_open && comb_ld_open && (comb_ld_tag_q == comb_in_tag_q);
@@ -382,8 +384,15 @@ module bz_comb (
       comb_ev_late <= ({BZ_NRU{comb_expire}} & ~comb_hit) | comb_gap_late;
       comb_ev_frame <= ({BZ_NRU{comb_start}} & comb_lane_last) | comb_len_err | comb_lane_bad;
 
-      // A missed header marks a unit absent, and any header of its own clears it
-      comb_absent_q <= (comb_absent_q | ({BZ_NRU{comb_expire}} & ~comb_hit)) & ~comb_lane_head;
+      // A missed header marks a unit absent, and any header of its own clears
+      // it. With all four absent the first header clears every mark, because
+      // after a common outage the units return with ordinary skew and must be
+      // timed by LATE_TIMEOUT, not taken late as soon as the first one shows.
+      if (comb_all_absent && comb_any_head) begin
+        comb_absent_q <= {BZ_NRU{1'b0}};
+      end else begin
+        comb_absent_q <= (comb_absent_q | ({BZ_NRU{comb_expire}} & ~comb_hit)) & ~comb_lane_head;
+      end
 
       // The comparison is made on the timer's next value, so the expiry
       // logic starts from a flop. A new LATE_TIMEOUT acts one cycle late.
