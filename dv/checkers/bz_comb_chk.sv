@@ -265,9 +265,14 @@ module bz_comb_chk (
   a_absent_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) (absent & $past(lane_head)) == '0);
 
-  // With all four units absent no frame is awaited until a header shows
+  // With all four units absent no frame is awaited until a header shows, and
+  // the first header clears every mark
   a_wait_present :
   assert property (@(posedge clk) disable iff (!rst_n) al_wait |-> absent != '1);
+
+  a_absent_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      absent == '1 && lane_head != '0 |=> absent == '0);
 
   // A z header whose block is not below the block count of the queued slot
   // that its tag names, at or after the ingress slot, is a framing error and

@@ -235,6 +235,14 @@ module bz_comb_fv (
   assign beat = (al_state == COMB_AL_PAY) && &dut.comb_lane_pay_valid;
   assign leave = dut.comb_start || dut.comb_expire;
 
+  // With all four absent the first header clears every mark
+  logic all_return_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) all_return_q <= 1'b0;
+    else all_return_q <= (present == '0) && (|dut.comb_lane_head);
+  end
+
   logic [11:0] wait_q;
   logic [11:0] quick_q;
   logic [11:0] stall_q;
@@ -257,6 +265,7 @@ module bz_comb_fv (
   always_comb begin
     if (rst_n && started) begin
       assert (al_state != COMB_AL_WAIT || present != '0);
+      assert (!all_return_q || present == '1);
       assert (al_state != COMB_AL_WAIT || wait_q <= AGE_MAX + timeout_q + 3);
       assert (al_state != COMB_AL_WAIT || quick_q <= timeout_q + 2);
       assert (al_state != COMB_AL_PAY || stall_q <= timeout_q);
