@@ -42,7 +42,7 @@ bz_seq@prove            bz_seq            smtbmc (Bitwuzla),       full    prove
                                           k-induction 6
 bz_demap_fifo@control   bz_demap_fifo     smtbmc, k-induction 6    full    proved, 2 s
 bz_demap_fifo@order     bz_demap_fifo     smtbmc, k-induction 6    full    proved, 62 s
-bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 15 s
+bz_comb@progress        bz_comb           abc bmc3, depth 40       bounded no failure, 21 s
 ======================= ================= ======================== ======= ================
 
 Forty cycles are enough for skipped and short frames, discards, erasures and
@@ -116,6 +116,8 @@ while no lane discards, or of exactly one unit
 not being absent
 No frame is awaited while all four units are     bz_comb          ``a_wait_present``
 absent
+A header shown while all four units are absent   bz_comb          ``a_absent_return``
+clears every absent mark
 A started frame beats or ends within             bz_comb          ``a_pay_progress``
 LATE_TIMEOUT + 1 cycles of its last beat
 ================================================ ================ ==========================================
@@ -227,6 +229,8 @@ bz_comb           timer starts only when a unit shows the        quick wait boun
 bz_comb           a payload gap is never late                    payload bound, step 7
 bz_comb           all four units absent taken as one unit        no wait with all
                   present                                        absent, step 10
+bz_comb           with all four absent a header clears only its  marks cleared on
+                  own unit's mark                                return, step 7
 ================= ============================================== ==================
 
 Channel estimator

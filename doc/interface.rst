@@ -257,9 +257,12 @@ during a discard keeps units that are still draining a frame of a skipped
 slot from being counted late when another unit comes back early, or when the
 others are absent. A unit is marked absent when a frame is erased while no
 header is at the head of its skew FIFO, and the mark clears as soon as one
-is. When all four units are absent, the awaited frame waits for a header,
-and its timer starts only when some unit shows a header of it or of a later
-frame.
+is. When all four units are absent, the first header that any unit shows, of
+whatever frame, clears all four marks. The awaited frame waits for a header of
+it or of a later frame and is then timed by LATE_TIMEOUT for every unit. Units
+that come back with ordinary skew after a common outage are therefore
+combined, and a unit that stays away is late after LATE_TIMEOUT and is marked
+absent again.
 
 The next frame in queue order is awaited within 8 cycles of the end or
 erasure of the frame before it, once its slot is queued. The combiner starts

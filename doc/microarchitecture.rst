@@ -192,11 +192,14 @@ is still before the loader can open the slot. A frame is awaited from the
 first cycle in which a lane shows it or a later one, or in which exactly one
 unit is not marked absent. The alignment then waits, popping all four lanes
 in lockstep once they all show the frame, or erasing it when the timer
-reaches LATE_TIMEOUT or when every lane shows it, a later frame or is absent. The timer starts under the rules of the interface
-specification. Its hold during a discard looks at each lane's discard flag,
-and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
-and payload-gap counters are compared on their next values, so the expiry
-decision starts from flops.
+reaches LATE_TIMEOUT or when every lane shows it, a later frame or is absent.
+A unit's absent mark is set when a frame is erased while its lane shows no
+header, and a header at the lane's head clears it. While all four marks are
+set, a header at any lane clears all of them at once. The timer starts under
+the rules of the interface specification. Its hold during a discard looks at
+each lane's discard flag, and a 13-bit age counter ends the hold after
+``18N + 1`` cycles. The lateness and payload-gap counters are compared on
+their next values, so the expiry decision starts from flops.
 
 The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
 stages:
