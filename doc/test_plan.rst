@@ -156,11 +156,17 @@ a later frame, so that only the ``18N + 1``
 rule starts the awaited frame's timer
 the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
 the ports                                       ``dist_three_absent_hold``,
-                                                ``dist_three_absent_flush``, ``dist_all_absent``
+                                                ``dist_three_absent_flush``, ``dist_all_absent``,
+                                                ``dist_all_absent_skew``,
+                                                ``dist_all_absent_one_back``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
 every unit marked absent, then all four         ``dist_all_absent``, ``dist_all_absent_gap``,
 sending the next slots together                 ``dist_three_absent_flush``
+every unit marked absent, then all four         ``dist_all_absent_skew``
+coming back with skew
+every unit marked absent, then only one         ``dist_all_absent_one_back``
+coming back
 z header whose block index is not below the     ``dist_bad_index_now``, ``dist_bad_index_later``,
 block count of the slot its tag names, in the   ``dist_counts``, model tests
 awaited or a later slot
@@ -216,6 +222,16 @@ LATE_TIMEOUT + 2 cycles (plus the 6 port cycles) of their first header.
 ``dist_all_absent_gap`` reaches the same state through a z frame that the last
 present unit holds back for three timeouts, and its late header, being stale by
 then, must not start the timer.
+
+The first header after every unit is marked absent clears every unit's mark.
+In ``dist_all_absent_skew`` unit 0 shows the next slot's G header first and
+units 2, 1 and 3 follow 10, 50 and 100 cycles later. The awaited z frame, which
+no unit sends, must then be erased LATE_TIMEOUT to LATE_TIMEOUT + 2 cycles
+(plus the 6 port cycles) after unit 0's header, and the later slots are
+combined with every unit in time. In ``dist_all_absent_one_back`` only unit 0
+comes back. The same bound holds for that z frame, the three silent units are
+marked absent again at its erase, and they count late once for every later
+frame, so every later block is erased.
 
 Cover points
 ------------
