@@ -515,7 +515,10 @@ module bz_tbd;
     forever begin
       read_queue();
       if (queue_level == 0 && llr_beats >= u_sb.expected_beats() && sources_done()) break;
-      if (irq && late_rise.size() < rises_needed) reg_write(BZ_R_IRQ_STATUS, 1 << BZ_IRQ_RU_LATE);
+      // Count a rise that the edge monitor has not recorded yet, because the
+      // loop and the monitor wake on the same edge in either order.
+      if (irq && late_rise.size() + !irq_seen < rises_needed)
+        reg_write(BZ_R_IRQ_STATUS, 1 << BZ_IRQ_RU_LATE);
       repeat (PollGap) @(posedge clk);
     end
     if (rises_needed > 0) reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
