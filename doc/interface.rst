@@ -237,9 +237,11 @@ or when its payload stops for LATE_TIMEOUT cycles before its TLAST. A late z
 frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
 unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
-frame. A unit that has missed a frame is taken as absent. While it is absent,
-its next frame counts as late as soon as every unit that is not absent has
-started its own, without waiting for the timeout. A unit that never sends therefore erases
+frame. A unit that has missed a frame is taken as absent and is not waited
+for. Units send their frames in order, so a unit that shows a header of a
+later frame has skipped the awaited one. The awaited frame is therefore erased
+without waiting for the timeout as soon as every unit that is not absent shows
+it or a later frame, unless all four show it. A unit that never sends erases
 every block until it appears, and the other three keep flowing at line rate.
 
 The combiner awaits one frame at a time, the next in queue order. The frame's
@@ -258,11 +260,11 @@ slot from being counted late when another unit comes back early, or when the
 others are absent. A unit is marked absent when a frame is erased while no
 header is at the head of its skew FIFO, and the mark clears as soon as one
 is. When all four units are absent, the first header that any unit shows, of
-whatever frame, clears all four marks. The awaited frame waits for a header of
-it or of a later frame and is then timed by LATE_TIMEOUT for every unit. Units
-that come back with ordinary skew after a common outage are therefore
-combined, and a unit that stays away is late after LATE_TIMEOUT and is marked
-absent again.
+whatever frame, clears all four marks. The awaited frame then waits for a
+header of it or of a later frame, and from there the rules above hold for all
+four units. Units that come back with ordinary skew after a common outage are
+therefore combined, and a unit that stays away is late after LATE_TIMEOUT and
+is marked absent again.
 
 The next frame in queue order is awaited within 8 cycles of the end or
 erasure of the frame before it, once its slot is queued. The combiner starts
