@@ -225,13 +225,15 @@ then, must not start the timer.
 
 The first header after every unit is marked absent clears every unit's mark.
 In ``dist_all_absent_skew`` unit 0 shows the next slot's G header first and
-units 2, 1 and 3 follow 10, 50 and 100 cycles later. The awaited z frame, which
-no unit sends, must then be erased LATE_TIMEOUT to LATE_TIMEOUT + 2 cycles
-(plus the 6 port cycles) after unit 0's header, and the later slots are
-combined with every unit in time. In ``dist_all_absent_one_back`` only unit 0
-comes back. The same bound holds for that z frame, the three silent units are
-marked absent again at its erase, and they count late once for every later
-frame, so every later block is erased.
+units 2, 1 and 3 follow 10, 50 and 100 cycles later. No unit may count late
+before it has shown its header, so the awaited z frame, which no unit sends,
+must be erased 100 to LATE_TIMEOUT + 2 cycles (plus the 6 port cycles) after
+unit 0's header, and the later slots are combined with every unit in time. In
+``dist_all_absent_one_back`` only unit 0 comes back. The three silent units
+are now timed, so that z frame must be erased LATE_TIMEOUT to LATE_TIMEOUT + 2
+cycles (plus 6) after unit 0's header. They are marked absent again at its
+erase and count late once for every later frame, so every later block is
+erased.
 
 Cover points
 ------------

@@ -287,8 +287,9 @@ def bound_lines(case, res, opts):
     measures it from the first header of the named frame or a later one, the
     frame being awaited by then. The case lets the timer start either only
     18N + 1 cycles after that header ("hold") or at the header ("show"). With
-    "show" and the least wait given as "timeout", no unit may count late
-    before the timer has run out.
+    "show" the case can give the least wait as "timeout", when no unit may
+    count late before the timer has run out, or in cycles, for example up to
+    the header of a unit that must not count late.
     "rise" measures it from the rise before, when exactly one unit is present
     from the cycle after that erase. The frame may go sooner, when the units
     that are present have all shown it, unless the case gives the least wait
@@ -305,7 +306,9 @@ def bound_lines(case, res, opts):
             frame = bound.get("frame", "g")
             kind, blk = (0, 0) if frame == "g" else (1, int(frame))
             if bound.get("timer", "hold") == "show":
-                low, high = {"none": 0, "timeout": timeout}[bound.get("min", "none")], timeout + 2
+                least = bound.get("min", "none")
+                low = least if isinstance(least, int) else {"none": 0, "timeout": timeout}[least]
+                high = timeout + 2
             else:
                 low, high = wait, wait + 3
             lines.append("bound_header %d %d %d %d %d %d" % (

@@ -347,6 +347,7 @@ def test_bounds_follow_the_interface_formula(tmp_path):
                 bounds=[dict(rise=1, **{"from": "header"}, slot=0, frame=1),
                         dict(rise=5, **{"from": "header"}, slot=1, frame="g", timer="show"),
                         dict(rise=6, **{"from": "header"}, slot=1, frame=0, timer="show", min="timeout"),
+                        dict(rise=7, **{"from": "header"}, slot=1, frame=0, timer="show", min=100),
                         dict(rise=2, **{"from": "rise"}, slot=1),
                         dict(rise=3, **{"from": "rise"}, slot=1, min="timeout"),
                         dict(rise=4, **{"from": "rise"}, slot=1, min="hold")])
@@ -355,6 +356,7 @@ def test_bounds_follow_the_interface_formula(tmp_path):
     assert ["bound_header", "0", "1", "1", "1", str(wait), str(wait + 3 + gen_ru.PORT_SLACK)] in lines
     assert ["bound_header", "1", "0", "0", "5", "0", str(900 + 2 + gen_ru.PORT_SLACK)] in lines
     assert ["bound_header", "1", "1", "0", "6", "900", str(900 + 2 + gen_ru.PORT_SLACK)] in lines
+    assert ["bound_header", "1", "1", "0", "7", "100", str(900 + 2 + gen_ru.PORT_SLACK)] in lines
     wait = 18 * 64 + 1 + 900
     assert ["bound_rise", "2", "0", str(8 + wait + 3)] in lines
     assert ["bound_rise", "3", "900", str(8 + wait + 3)] in lines
