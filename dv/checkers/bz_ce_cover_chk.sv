@@ -138,7 +138,7 @@ endmodule
 
 bind bz_ce_top bz_ce_cover_chk u_ce_cover_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_sync_n),
     .psel        (psel),
     .penable     (penable),
     .pwrite      (pwrite),

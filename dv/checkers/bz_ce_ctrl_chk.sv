@@ -107,6 +107,14 @@ module bz_ce_ctrl_chk (
     end
   end
 
+  // pready opens at the edge after the reset release
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // APB response
   a_reset_pready :
   assert property (@(posedge clk) !rst_n |-> !pready);
@@ -116,7 +124,7 @@ module bz_ce_ctrl_chk (
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !irq && !ctrl_desc_valid && ctrl_stat_room);
 
   a_pready_run :
-  assert property (@(posedge clk) rst_n |-> pready);
+  assert property (@(posedge clk) pready == live_q);
 
   a_pslverr_access :
   assert property (@(posedge clk) pslverr |-> access);

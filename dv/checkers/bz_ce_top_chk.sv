@@ -37,23 +37,31 @@ module bz_ce_top_chk (
     $error("[ce chk] %s", text);
   endfunction
 
-  // Internal reset model, released at edge R
-  logic [1:0] sync_q;
-  logic       released;
+  // Internal reset and edge R. We rebuild the synchronizer's two flops here
+  // instead of taking them from the design, because the gate-level runs bind
+  // this checker to a netlist that keeps only the ports. They start low, so
+  // the tracking state below is held in reset from the first edge even where
+  // a random start would leave it running until edge A.
+  logic rst_meta_q = 1'b0;
+  logic rst_q = 1'b0;
+  logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+  always_ff @(posedge clk) begin
+    rst_meta_q <= rst_n;
+    rst_q <= rst_meta_q;
   end
 
-  assign released = sync_q[1];
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) released <= 1'b0;
+    else released <= 1'b1;
+  end
 
-  // Ports in reset
+  // Ports closed from just after A until R
   a_quiet_in_reset :
   assert property (@(posedge clk) !released |-> !pready && !s_pil_tready && !m_chn_tvalid && !irq)
   else
     report($sformatf(
-           "before the internal reset released: pready %b s_pil_tready %b m_chn_tvalid %b irq %b",
+           "between edges A and R: pready %b s_pil_tready %b m_chn_tvalid %b irq %b",
            pready,
            s_pil_tready,
            m_chn_tvalid,
@@ -63,7 +71,7 @@ module bz_ce_top_chk (
   a_no_transfer_in_reset :
   assert property (@(posedge clk) !released |->
       !(s_pil_tvalid && s_pil_tready) && !(m_chn_tvalid && m_chn_tready) && !(psel && penable && pready))
-  else report("transfer while the internal reset was asserted");
+  else report("transfer between edges A and R");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!released) !$isunknown(
@@ -96,7 +104,7 @@ module bz_ce_top_chk (
 
   a_no_wait_states :
   assert property (@(posedge clk) released |-> pready)
-  else report("pready low after the internal reset released");
+  else report("pready low after edge R");
 
   a_response_known :
   assert property (@(posedge clk) apb_done |-> !$isunknown(
@@ -129,7 +137,7 @@ module bz_ce_top_chk (
 
   // APB master, the testbench side
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable &&
+  assert property (@(posedge clk) disable iff (!rst_q) psel && !penable |=> psel && penable &&
       $stable(
       paddr
   ) && $stable(
@@ -140,7 +148,7 @@ module bz_ce_top_chk (
   else report("APB setup phase not followed by its access phase");
 
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel &&
+  assert property (@(posedge clk) disable iff (!rst_q) psel && penable && !pready |=> psel &&
       penable && $stable(
       paddr
   ) && $stable(
@@ -156,7 +164,7 @@ module bz_ce_top_chk (
   assign m_chn_beat = m_chn_tvalid && m_chn_tready;
 
   a_chn_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_chn_tvalid && !m_chn_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_q) m_chn_tvalid && !m_chn_tready |=>
       m_chn_tvalid && $stable(
       m_chn_tdata
   ) && $stable(
@@ -191,8 +199,8 @@ module bz_ce_top_chk (
   logic       chn_open_q;
   logic [3:0] chn_tag_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) begin
       chn_open_q <= 1'b0;
       chn_tag_q  <= '0;
     end else if (m_chn_beat) begin
@@ -202,7 +210,7 @@ module bz_ce_top_chk (
   end
 
   a_chn_tag_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_chn_beat && chn_open_q |->
+  assert property (@(posedge clk) disable iff (!rst_q) m_chn_beat && chn_open_q |->
       m_chn_tuser == chn_tag_q)
   else
     report($sformatf("channel TUSER changed from %0d to %0d inside a packet", chn_tag_q, m_chn_tuser
@@ -210,7 +218,7 @@ module bz_ce_top_chk (
 
   // Pilot stream, the testbench side
   a_pil_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pil_tvalid && !s_pil_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_q) s_pil_tvalid && !s_pil_tready |=>
       s_pil_tvalid && $stable(
       s_pil_tdata
   ) && $stable(
@@ -226,11 +234,11 @@ module bz_ce_top_chk (
 
   // coverage
   c_chn_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) m_chn_tvalid && !m_chn_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) m_chn_tvalid && !m_chn_tready);
   c_pil_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) s_pil_tvalid && !s_pil_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) s_pil_tvalid && !s_pil_tready);
   c_erase_packet :
-  cover property (@(posedge clk) disable iff (!rst_n) m_chn_beat && m_chn_tlast && !chn_open_q);
+  cover property (@(posedge clk) disable iff (!rst_q) m_chn_beat && m_chn_tlast && !chn_open_q);
   c_push_refused :
   cover property (@(posedge clk) apb_done && pwrite && paddr == CE_R_DESC_PUSH && pslverr);
   c_reset_chn_valid :
@@ -245,9 +253,9 @@ module bz_ce_top_chk (
   logic early_access_seen;
 
   always @(posedge clk) begin
-    if (rst_n && m_chn_tvalid && !m_chn_tready) covered[0]++;
-    if (rst_n && s_pil_tvalid && !s_pil_tready) covered[1]++;
-    if (rst_n && m_chn_beat && m_chn_tlast && !chn_open_q) covered[2]++;
+    if (rst_q && m_chn_tvalid && !m_chn_tready) covered[0]++;
+    if (rst_q && s_pil_tvalid && !s_pil_tready) covered[1]++;
+    if (rst_q && m_chn_beat && m_chn_tlast && !chn_open_q) covered[2]++;
     if (apb_done && pwrite && paddr == CE_R_DESC_PUSH && pslverr) covered[3]++;
     if (chn_valid_seen === 1'b1 && !rst_n) covered[4]++;
     if (early_access_seen === 1'b1 && apb_done) covered[5]++;

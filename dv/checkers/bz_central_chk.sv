@@ -1,7 +1,6 @@
 // Central build invariants at the ports and between units
 module bz_central_chk (
     input logic clk,
-    input logic rst_n,
     input logic rst_sync_n,
     input logic pready,
     input logic irq,
@@ -45,11 +44,18 @@ module bz_central_chk (
     end
   end
 
-  // Ports stay closed until the internal reset releases
+  // Ports stay closed until the edge after the internal reset releases
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n || !rst_sync_n |->
+  assert property (@(posedge clk) !live_q |->
                    !pready && !s_ant_tready && !s_chn_tready && !m_llr_tvalid && !irq)
-  else $error("port open while the internal reset is asserted");
+  else $error("port open between edges A and R");
 
   // LLR stream holds under backpressure
   a_llr_hold :

@@ -95,12 +95,20 @@ module bz_ctrl_chk (
   assign dist_ingress = ingress - retire;
   assign dist_status = seq_st_tag - retire;
 
+  // pready opens at the edge after the reset release
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   // APB response
   a_pready_reset :
   assert property (@(posedge clk) !rst_n |-> !pready && !irq);
 
   a_pready_run :
-  assert property (@(posedge clk) rst_n |-> pready);
+  assert property (@(posedge clk) pready == live_q);
 
   a_pslverr_ready :
   assert property (@(posedge clk) pslverr |-> pready && psel && penable);

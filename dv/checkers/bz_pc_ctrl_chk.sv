@@ -59,9 +59,17 @@ module bz_pc_ctrl_chk (
     end
   end
 
-  // APB: ready follows the internal reset, errors only in an access cycle
+  // pready opens at the edge after the reset release
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  // APB: ready one edge after the reset, errors only in an access cycle
   a_apb_ready :
-  assert property (@(posedge clk) pready == rst_n);
+  assert property (@(posedge clk) pready == live_q);
   a_apb_err_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
 

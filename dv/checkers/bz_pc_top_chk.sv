@@ -58,24 +58,32 @@ module bz_pc_top_chk (
     $error("[pc chk] %s", text);
   endfunction
 
-  // Internal reset model, released at edge R
-  logic [1:0] sync_q;
-  logic       released;
+  // Internal reset and edge R. We rebuild the synchronizer's two flops here
+  // instead of taking them from the design, because the gate-level runs bind
+  // this checker to a netlist that keeps only the ports. They start low, so
+  // the tracking state below is held in reset from the first edge even where
+  // a random start would leave it running until edge A.
+  logic rst_meta_q = 1'b0;
+  logic rst_q = 1'b0;
+  logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+  always_ff @(posedge clk) begin
+    rst_meta_q <= rst_n;
+    rst_q <= rst_meta_q;
   end
 
-  assign released = sync_q[1];
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) released <= 1'b0;
+    else released <= 1'b1;
+  end
 
-  // Ports in reset
+  // Ports closed from just after A until R
   a_quiet_in_reset :
   assert property (@(posedge clk) !released |->
       !pready && !s_chn_tready && !s_sym_tready && !m_ant_tvalid && !irq)
   else
     report($sformatf(
-           "before the internal reset released: pready %b s_chn_tready %b s_sym_tready %b m_ant_tvalid %b irq %b",
+           "between edges A and R: pready %b s_chn_tready %b s_sym_tready %b m_ant_tvalid %b irq %b",
            pready,
            s_chn_tready,
            s_sym_tready,
@@ -87,7 +95,7 @@ module bz_pc_top_chk (
   assert property (@(posedge clk) !released |->
       !(s_chn_tvalid && s_chn_tready) && !(s_sym_tvalid && s_sym_tready) &&
       !(m_ant_tvalid && m_ant_tready) && !(psel && penable && pready))
-  else report("transfer while the internal reset was asserted");
+  else report("transfer between edges A and R");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!released) !$isunknown(
@@ -125,7 +133,7 @@ module bz_pc_top_chk (
 
   a_no_wait_states :
   assert property (@(posedge clk) released |-> pready)
-  else report("pready low after the internal reset released");
+  else report("pready low after edge R");
 
   a_response_known :
   assert property (@(posedge clk) apb_done |-> !$isunknown(
@@ -179,7 +187,7 @@ module bz_pc_top_chk (
 
   // APB master, the testbench side
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable &&
+  assert property (@(posedge clk) disable iff (!rst_q) psel && !penable |=> psel && penable &&
       $stable(
       paddr
   ) && $stable(
@@ -190,7 +198,7 @@ module bz_pc_top_chk (
   else report("APB setup phase not followed by its access phase");
 
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel &&
+  assert property (@(posedge clk) disable iff (!rst_q) psel && penable && !pready |=> psel &&
       penable && $stable(
       paddr
   ) && $stable(
@@ -201,12 +209,12 @@ module bz_pc_top_chk (
   else report("APB access changed while extended");
 
   a_apb_enable_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  assert property (@(posedge clk) disable iff (!rst_q) penable |-> psel)
   else report("penable without psel");
 
   // Streams: a beat, once offered, stays until it moves
   a_chn_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_chn_tvalid && !s_chn_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_q) s_chn_tvalid && !s_chn_tready |=>
       s_chn_tvalid && $stable(
       s_chn_tdata
   ) && $stable(
@@ -217,7 +225,7 @@ module bz_pc_top_chk (
   else report("channel beat changed or withdrawn while stalled");
 
   a_sym_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_sym_tvalid && !s_sym_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_q) s_sym_tvalid && !s_sym_tready |=>
       s_sym_tvalid && $stable(
       s_sym_tdata
   ) && $stable(
@@ -228,7 +236,7 @@ module bz_pc_top_chk (
   else report("symbol beat changed or withdrawn while stalled");
 
   a_ant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ant_tvalid && !m_ant_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_q) m_ant_tvalid && !m_ant_tready |=>
       m_ant_tvalid && $stable(
       m_ant_tdata
   ) && $stable(
@@ -256,8 +264,8 @@ module bz_pc_top_chk (
   logic [ 8:0] tag_size_q[NumTags];
   logic        tag_known_q[NumTags];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) begin
       size_q     <= '0;
       next_tag_q <= '0;
       for (int t = 0; t < NumTags; t++) begin
@@ -284,8 +292,8 @@ module bz_pc_top_chk (
 
   assign ant_beat = m_ant_tvalid && m_ant_tready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) begin
       ant_open_q  <= 1'b0;
       ant_user_q  <= '0;
       ant_count_q <= 0;
@@ -297,14 +305,14 @@ module bz_pc_top_chk (
   end
 
   a_ant_user_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ant_beat && ant_open_q && !m_ant_tlast |->
+  assert property (@(posedge clk) disable iff (!rst_q) ant_beat && ant_open_q && !m_ant_tlast |->
       m_ant_tuser == ant_user_q)
   else
     report($sformatf(
            "antenna TUSER changed from %03h to %03h inside a packet", ant_user_q, m_ant_tuser));
 
   a_ant_last_user :
-  assert property (@(posedge clk) disable iff (!rst_n) ant_beat && ant_open_q && m_ant_tlast |->
+  assert property (@(posedge clk) disable iff (!rst_q) ant_beat && ant_open_q && m_ant_tlast |->
       m_ant_tuser[7:0] == ant_user_q[7:0] && (m_ant_tuser[8] || !ant_user_q[8]))
   else
     report($sformatf(
@@ -314,7 +322,7 @@ module bz_pc_top_chk (
            ));
 
   a_ant_erased_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) ant_beat &&
+  assert property (@(posedge clk) disable iff (!rst_q) ant_beat &&
       (ant_open_q ? ant_user_q[8] : (m_ant_tuser[8] && !m_ant_tlast)) |-> m_ant_tdata == '0)
   else report($sformatf("erased antenna beat %03h with data", m_ant_tuser));
 
@@ -337,8 +345,8 @@ module bz_pc_top_chk (
   logic [7:0] sym_pending[$];
   logic       sym_open_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rst_q) begin
+    if (!rst_q) begin
       sym_pending.delete();
       sym_open_q <= 1'b0;
     end else begin
@@ -364,13 +372,13 @@ module bz_pc_top_chk (
 
   // coverage
   c_ant_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) m_ant_tvalid && !m_ant_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) m_ant_tvalid && !m_ant_tready);
   c_sym_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) s_sym_tvalid && !s_sym_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) s_sym_tvalid && !s_sym_tready);
   c_chn_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) s_chn_tvalid && !s_chn_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) s_chn_tvalid && !s_chn_tready);
   c_erased_packet :
-  cover property (@(posedge clk) disable iff (!rst_n) ant_beat && m_ant_tlast && m_ant_tuser[8]);
+  cover property (@(posedge clk) disable iff (!rst_q) ant_beat && m_ant_tlast && m_ant_tuser[8]);
   c_push_refused :
   cover property (@(posedge clk) apb_done && pwrite && paddr == RegDescPush && pslverr);
   c_reset_ant_valid :
@@ -380,10 +388,10 @@ module bz_pc_top_chk (
   logic ant_valid_seen;
 
   always @(posedge clk) begin
-    if (rst_n && m_ant_tvalid && !m_ant_tready) covered[0]++;
-    if (rst_n && s_sym_tvalid && !s_sym_tready) covered[1]++;
-    if (rst_n && s_chn_tvalid && !s_chn_tready) covered[2]++;
-    if (rst_n && ant_beat && m_ant_tlast && m_ant_tuser[8]) covered[3]++;
+    if (rst_q && m_ant_tvalid && !m_ant_tready) covered[0]++;
+    if (rst_q && s_sym_tvalid && !s_sym_tready) covered[1]++;
+    if (rst_q && s_chn_tvalid && !s_chn_tready) covered[2]++;
+    if (rst_q && ant_beat && m_ant_tlast && m_ant_tuser[8]) covered[3]++;
     if (apb_done && pwrite && paddr == RegDescPush && pslverr) covered[4]++;
     if (ant_valid_seen === 1'b1 && !rst_n) covered[5]++;
     ant_valid_seen <= released && m_ant_tvalid;

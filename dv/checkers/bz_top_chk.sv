@@ -38,33 +38,41 @@ module bz_top_chk (
     $error("[chk] %s", text);
   endfunction
 
-  // reset release, edge R sets released
-  logic [1:0] sync_q;
-  logic       released;
+  // Internal reset and edge R. We rebuild the synchronizer's two flops here
+  // instead of taking them from the design, because the gate-level runs bind
+  // this checker to a netlist that keeps only the ports. They start low, so
+  // the tracking state below is held in reset from the first edge even where
+  // a random start would leave it running until edge A.
+  logic rst_meta_q = 1'b0;
+  logic rst_q = 1'b0;
+  logic released;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sync_q <= 2'b00;
-    else sync_q <= {sync_q[0], 1'b1};
+  always_ff @(posedge clk) begin
+    rst_meta_q <= rst_n;
+    rst_q <= rst_meta_q;
   end
 
-  assign released = sync_q[1];
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) released <= 1'b0;
+    else released <= 1'b1;
+  end
 
-  // nothing ready or valid before R, pready from R on
+  // nothing ready or valid from just after A until R, pready from R on
   a_ready_in_reset :
   assert property (@(posedge clk) !released |-> !pready && !s_ant_tready && !s_chn_tready)
-  else report("ready high before the internal reset released");
+  else report("ready high between edges A and R");
 
   a_llr_valid_in_reset :
   assert property (@(posedge clk) !released |-> !m_llr_tvalid)
-  else report("m_llr_tvalid high before the internal reset released");
+  else report("m_llr_tvalid high between edges A and R");
 
   a_irq_in_reset :
   assert property (@(posedge clk) !released |-> !irq)
-  else report("irq high before the internal reset released");
+  else report("irq high between edges A and R");
 
   a_pready_after_release :
   assert property (@(posedge clk) released |-> pready)
-  else report("pready low after the internal reset released");
+  else report("pready low after edge R");
 
   // APB response
   a_unknown_free :
@@ -87,7 +95,7 @@ module bz_top_chk (
 
   // LLR stream held while stalled
   a_llr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_q)
       m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid && $stable(
       m_llr_tdata
   ) && $stable(
@@ -100,14 +108,14 @@ module bz_top_chk (
   else report("LLR beat changed while stalled");
 
   a_llr_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_llr_tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_q) m_llr_tvalid |-> !$isunknown(
       {m_llr_tdata, m_llr_tid, m_llr_tuser, m_llr_tlast}
   ))
   else report("unknown LLR beat");
 
   // testbench sources keep the stream rules too
   a_ant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_q)
       s_ant_tvalid && !s_ant_tready |=> s_ant_tvalid && $stable(
       s_ant_tdata
   ) && $stable(
@@ -118,7 +126,7 @@ module bz_top_chk (
   else report("antenna beat changed while stalled");
 
   a_chn_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_q)
       s_chn_tvalid && !s_chn_tready |=> s_chn_tvalid && $stable(
       s_chn_tdata
   ) && $stable(
@@ -146,8 +154,8 @@ module bz_top_chk (
       (tag_step == 4'd0 && m_llr_tuser[3:0] > block_tuser_q[3:0]) ||
       (tag_step >= 4'd1 && tag_step <= 4'd7);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) begin
       open_q <= '0;
       closed_q <= '0;
       block_valid_q <= 1'b0;
@@ -167,21 +175,21 @@ module bz_top_chk (
   end
 
   a_user_block_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_q)
       llr_beat && open_q[m_llr_tid] |-> m_llr_tuser == open_tuser_q[m_llr_tid])
   else report($sformatf("user %0d changed TUSER before TLAST", m_llr_tid));
 
   a_user_block_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_q)
       llr_beat && !new_block |-> !closed_q[m_llr_tid])
   else report($sformatf("user %0d sent a second user-block in block %03h", m_llr_tid, m_llr_tuser));
 
   a_block_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_beat && new_block |-> open_q == '0)
+  assert property (@(posedge clk) disable iff (!rst_q) llr_beat && new_block |-> open_q == '0)
   else report($sformatf("block %03h started with user-blocks %b open", m_llr_tuser, open_q));
 
   a_block_order :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_beat && new_block |-> block_after)
+  assert property (@(posedge clk) disable iff (!rst_q) llr_beat && new_block |-> block_after)
   else report($sformatf("block %03h after block %03h is out of order", m_llr_tuser, block_tuser_q));
 
   // No stream is ready before the first descriptor is queued
@@ -189,22 +197,22 @@ module bz_top_chk (
 
   logic pushed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pushed_q <= 1'b0;
+  always_ff @(posedge clk or negedge rst_q) begin
+    if (!rst_q) pushed_q <= 1'b0;
     else if (psel && penable && pready && pwrite && paddr == DescPush && !pslverr) pushed_q <= 1'b1;
   end
 
   a_ready_before_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !pushed_q |-> !s_ant_tready && !s_chn_tready)
+  assert property (@(posedge clk) disable iff (!rst_q) !pushed_q |-> !s_ant_tready && !s_chn_tready)
   else report("stream ready before any descriptor was queued");
 
   // coverage of stream situations
   c_llr_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) m_llr_tvalid && !m_llr_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) m_llr_tvalid && !m_llr_tready);
   c_ant_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) s_ant_tvalid && !s_ant_tready);
+  cover property (@(posedge clk) disable iff (!rst_q) s_ant_tvalid && !s_ant_tready);
   c_erased_block :
-  cover property (@(posedge clk) disable iff (!rst_n) llr_beat && m_llr_tuser[8]);
+  cover property (@(posedge clk) disable iff (!rst_q) llr_beat && m_llr_tuser[8]);
 
 endmodule
 
