@@ -163,14 +163,17 @@ random_3             random legal slots at every N
 Checker
 -------
 
-``dv/checkers/bz_ce_top_chk.sv`` is bound to ``bz_ce_top`` and models the
-internal reset with two flip-flops on ``rst_n``. Its assertions are:
+``dv/checkers/bz_ce_top_chk.sv`` is bound to ``bz_ce_top``. It rebuilds the
+synchronizer's two flip-flops on ``rst_n``, and a third flip-flop, set one edge
+after their release, marks edge R. Its assertions are:
 
 ======================== ======================================================
 Assertion                Rule
 ======================== ======================================================
-a_quiet_in_reset         before R: pready, s_pil_tready, m_chn_tvalid, irq low
-a_no_transfer_in_reset   before R: no pilot beat, channel beat or APB transfer
+a_quiet_in_reset         from the edge after A up to R: pready, s_pil_tready,
+                         m_chn_tvalid, irq low
+a_no_transfer_in_reset   from the edge after A up to R: no pilot beat, channel
+                         beat or APB transfer
 a_outputs_known          after R: no X on pready, irq, s_pil_tready,
                          m_chn_tvalid
 a_no_wait_states         after R: pready high
