@@ -525,13 +525,13 @@ module bz_pc_chain_tb;
   initial begin
     logic [31:0] value;
 
-    // From a random start a flop whose asynchronous reset input is already low
-    // takes its reset value only at the first clock edge, so the assertions
-    // wait until that edge has passed.
+    // From a random start the blocks take their reset values only just after
+    // edge A, the second edge that samples rst_n low, so the assertions wait
+    // until that edge has passed.
     $assertoff(0, u_ce);
     $assertoff(0, u_pc);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_ce);
     $asserton(0, u_pc);
 
