@@ -71,8 +71,10 @@ export SETUP_SLACK_MARGIN ?= 0
 # normalize path needs a hold buffer (18,494 of its 18,571), more than the
 # flow's cap of 20 % of the cells, and the first layout stopped there and
 # routed 0.3 ps short. Its repair after the tree, and that of the channel
-# unit, which holds the same path, may add twice as many.
-ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
+# unit, which holds the same path, may add twice as many. The estimator's
+# IDFT and DFT units reached the same cap with their transform delay lines
+# (48,953 and 51,766 buffers) and routed 26 and 6 ps short of hold at BC.
+ifneq ($(filter bz_chan bz_chan_dnorm bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
 endif
 
