@@ -243,8 +243,11 @@ module bz_pc_inv (
       assign eng_start[e] = fe_load && (load_ptr_q == e);
 
       // Subcarrier and pair of the engine's token
-      always @(posedge clk) begin
-        if (fe_take && (take_ptr_q == e)) begin
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tok_k_q <= {PC_AADDR_W{1'b0}};
+          tok_pair_q <= 1'b0;
+        end else if (fe_take && (take_ptr_q == e)) begin
           tok_k_q <= ld_c_tok[PC_TOK_K_LSB+:PC_AADDR_W];
           tok_pair_q <= ld_c_tok[PC_TOK_PAIR_BIT];
         end
@@ -283,10 +286,18 @@ module bz_pc_inv (
     end
   end
 
-  always @(posedge clk) begin
-    if (wr_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_eng_q  <= {INV_ENG_W{1'b0}};
+      wr_pair_q <= 1'b0;
+    end else if (wr_start) begin
       wr_eng_q  <= wr_ptr_q;
       wr_pair_q <= pair_pad[wr_ptr_q];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_start) begin
       wr_addr_q <= k_pad[PC_AADDR_W*wr_ptr_q+:PC_AADDR_W];
       wr_data_q <= aword_pad[PC_AWORD_W*wr_ptr_q+:PC_AWORD_W];
     end
@@ -374,9 +385,16 @@ module bz_pc_inv (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_pend_pair_q <= 1'b0;
+    end else if (pow_take) begin
+      pow_pend_pair_q <= pow_a_pair;
+    end
+  end
+
   always @(posedge clk) begin
     if (pow_take) begin
-      pow_pend_pair_q <= pow_a_pair;
       pow_pend_addr_q <= pow_a_addr;
     end
   end
@@ -414,15 +432,17 @@ module bz_pc_inv (
     if (!rst_n) begin
       pow_rd_q <= 1'b0;
       sym_rd_q <= 1'b0;
+      pow_pair_q <= 1'b0;
+      sym_pair_q <= 1'b0;
     end else begin
       pow_rd_q <= pow_rd;
       sym_rd_q <= sym_a_req;
+      pow_pair_q <= pow_pend_pair_q;
+      sym_pair_q <= sym_a_pair;
     end
   end
 
   always @(posedge clk) begin
-    pow_pair_q <= pow_pend_pair_q;
-    sym_pair_q <= sym_a_pair;
     if (pow_rd_q) begin
       pow_rdata_q <= ram_rdata[PC_AWORD_W*pow_pair_q+:PC_AWORD_W];
     end

@@ -307,10 +307,17 @@ module bz_pc_inv_eng (
   end
 
   // Subcarrier parameters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_mask_q <= {PC_MASK_W{1'b0}};
+    end else if (eng_start) begin
+      eng_mask_q <= eng_mask;
+    end
+  end
+
   always @(posedge clk) begin
     if (eng_start) begin
       eng_q_q <= eng_q;
-      eng_mask_q <= eng_mask;
       eng_floor_q <= eng_floor;
       eng_s_q <= eng_s;
     end
@@ -673,16 +680,24 @@ module bz_pc_inv_eng (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piv_idx_s7 <= {ENG_IDX_W{1'b0}};
+      piv_idx_q  <= {ENG_IDX_W{1'b0}};
+    end else begin
+      piv_idx_s7 <= s6_idx1;
+      if (piv_valid_s7) begin
+        piv_idx_q <= piv_idx_s7;
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    piv_dt_s7  <= rnd_out_re;
-    piv_idx_s7 <= s6_idx1;
+    piv_dt_s7 <= rnd_out_re;
     if (piv_dt_s7 < $signed({11'd0, eng_floor_q})) begin
       piv_d_s8 <= {{(ENG_YM_W - ENG_FLOOR_W) {1'b0}}, eng_floor_q};
     end else begin
       piv_d_s8 <= piv_dt_s7[ENG_YM_W-1:0];
-    end
-    if (piv_valid_s7) begin
-      piv_idx_q <= piv_idx_s7;
     end
   end
 

@@ -100,10 +100,17 @@ module bz_pc_inv_front (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_mask_q <= {PC_MASK_W{1'b0}};
+    end else if (fe_take) begin
+      fe_mask_q <= fe_mask;
+    end
+  end
+
   always @(posedge clk) begin
     if (fe_take) begin
       fe_word_q <= fe_word;
-      fe_mask_q <= fe_mask;
     end
   end
 

@@ -41,7 +41,8 @@ module bz_pc_pow (
   localparam integer SH_W = 6;
   localparam integer EXP_W = 10;
   localparam integer PW_W = 39;
-  localparam integer SIDE_W = PC_ANT_IDX_W + 2 * (SH_W + 1) + 2;
+  localparam integer SIDE_CTRL_W = PC_ANT_IDX_W + 2;
+  localparam integer SIDE_W = SIDE_CTRL_W + 2 * (SH_W + 1);
   localparam integer ROW_W = 3;
   localparam signed [EXP_W-1:0] R_START_W = -10'sd128;
   localparam signed [EXP_W-1:0] SHIFT_ZERO = 10'sd56;
@@ -209,10 +210,15 @@ module bz_pc_pow (
     end
   end
 
-  always @(posedge clk) begin
-    if (pow_tok_take) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_n_tok_q <= {PC_TOK_W{1'b0}};
+    end else if (pow_tok_take) begin
       pow_n_tok_q <= inv_tok;
     end
+  end
+
+  always @(posedge clk) begin
     if (pow_a_gnt_q[1]) begin
       pow_n_am_q <= inv_a_pow_rdata[AM_VEC_W-1:0];
       pow_n_ea_q <= inv_a_pow_rdata[PC_A_EA_LSB+:PC_EA_W];
@@ -275,9 +281,16 @@ module bz_pc_pow (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_c_tok_q <= {PC_TOK_W{1'b0}};
+    end else if (pow_shift) begin
+      pow_c_tok_q <= pow_n_tok_q;
+    end
+  end
+
   always @(posedge clk) begin
     if (pow_shift) begin
-      pow_c_tok_q <= pow_n_tok_q;
       pow_c_am_q <= pow_n_am_q;
       pow_c_sw_q <= pow_n_sw_q;
       pow_c_d1_q <= pow_d1[SH_W-1:0];
@@ -369,19 +382,21 @@ module bz_pc_pow (
     end
   end
 
-  // Power pass and accumulators
+  // Power pass and accumulators. The index and the first and last flags
+  // lead the side word because the pass resets only its upper bits.
   assign pow_issue_side = {
     pow_c_ant_q,
+    pow_c_first,
+    pow_c_last && (pow_c_ant_q == LAST_ANT),
     pow_c_d1_zero_q,
     pow_c_d1_q,
     pow_c_d2_zero_q,
-    pow_c_d2_q,
-    pow_c_first,
-    pow_c_last && (pow_c_ant_q == LAST_ANT)
+    pow_c_d2_q
   };
 
   bz_pc_pow_pass #(
-      .SIDE_W(SIDE_W)
+      .SIDE_W(SIDE_W),
+      .CTRL_W(SIDE_CTRL_W)
   ) u_pass (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -402,12 +417,12 @@ module bz_pc_pow (
       .acc_in_valid  (pow_pass_valid),
       .acc_in_idx    (pow_pass_side[SIDE_W-1-:PC_ANT_IDX_W]),
       .acc_in_pw     (pow_pass_pw),
-      .acc_in_d1     (pow_pass_side[2*SH_W+2-:SH_W]),
-      .acc_in_d1_zero(pow_pass_side[2*SH_W+3]),
-      .acc_in_d2     (pow_pass_side[SH_W+1:2]),
-      .acc_in_d2_zero(pow_pass_side[SH_W+2]),
-      .acc_in_fresh  (pow_pass_side[1]),
-      .acc_in_last   (pow_pass_side[0]),
+      .acc_in_d1     (pow_pass_side[2*SH_W:SH_W+1]),
+      .acc_in_d1_zero(pow_pass_side[2*SH_W+1]),
+      .acc_in_d2     (pow_pass_side[SH_W-1:0]),
+      .acc_in_d2_zero(pow_pass_side[SH_W]),
+      .acc_in_fresh  (pow_pass_side[SIDE_W-PC_ANT_IDX_W-1]),
+      .acc_in_last   (pow_pass_side[SIDE_W-PC_ANT_IDX_W-2]),
       .acc_rd_en     (pow_beta_acc_rd_en),
       .acc_rd_idx    (pow_beta_acc_rd_idx),
       .acc_rd_data   (pow_acc_rd_data),
@@ -426,8 +441,12 @@ module bz_pc_pow (
     end
   end
 
-  always @(posedge clk) begin
-    if (pow_c_retire && pow_c_last && !pow_c_abort) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_end_pair_q  <= 1'b0;
+      pow_end_tag_q   <= {PC_TAG_W{1'b0}};
+      pow_end_ncode_q <= {PC_NCODE_W{1'b0}};
+    end else if (pow_c_retire && pow_c_last && !pow_c_abort) begin
       pow_end_pair_q  <= pow_c_tok_q[PC_TOK_PAIR_BIT];
       pow_end_tag_q   <= pow_c_tok_q[PC_TOK_TAG_LSB+:PC_TAG_W];
       pow_end_ncode_q <= pow_c_tok_q[PC_TOK_NCODE_LSB+:PC_NCODE_W];

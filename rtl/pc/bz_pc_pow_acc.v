@@ -123,8 +123,12 @@ module bz_pc_pow_acc (
   assign acc_rd_data = acc_old_m2;
 
   // The second mux stage follows whichever address the first one took
-  always @(posedge clk) begin
-    acc_idx_rd_q <= acc_addr[PC_ANT_IDX_W-1:3];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_idx_rd_q <= {(PC_ANT_IDX_W - 3) {1'b0}};
+    end else begin
+      acc_idx_rd_q <= acc_addr[PC_ANT_IDX_W-1:3];
+    end
   end
 
   // Shifts

@@ -159,10 +159,16 @@ module bz_pc_pow_beta (
     end
   end
 
-  always @(posedge clk) begin
-    beta_lim_idx_q <= beta_sweep_idx_q;
-    beta_dat_idx_q[0] <= beta_sweep_idx_q;
-    beta_dat_idx_q[1] <= beta_dat_idx_q[0];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beta_lim_idx_q <= {PC_ANT_IDX_W{1'b0}};
+      beta_dat_idx_q[0] <= {PC_ANT_IDX_W{1'b0}};
+      beta_dat_idx_q[1] <= {PC_ANT_IDX_W{1'b0}};
+    end else begin
+      beta_lim_idx_q <= beta_sweep_idx_q;
+      beta_dat_idx_q[0] <= beta_sweep_idx_q;
+      beta_dat_idx_q[1] <= beta_dat_idx_q[0];
+    end
   end
 
   assign beta_acc_rd_en = beta_sweep_q;
@@ -299,7 +305,8 @@ module bz_pc_pow_beta (
   end
 
   bz_pc_pow_cmp #(
-      .SIDE_W(SIDE_W)
+      .SIDE_W(SIDE_W),
+      .CTRL_W(LANE_W + PC_ANT_IDX_W)
   ) u_cmp (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -340,17 +347,34 @@ module bz_pc_pow_beta (
         (beta_dat_idx[PC_ANT_IDX_W-1:3] == 3'd0)) begin
       beta_cand_acc_q[beta_dat_lane] <= acc_rd_data;
       beta_cand_lim_q[beta_dat_lane] <= ctl_limit;
-      beta_cand_idx_q[beta_dat_lane] <= beta_dat_idx;
     end
     if ((beta_state_q == B_SCAN) && beta_cmp_out_valid && beta_cmp_gt) begin
       beta_cand_acc_q[beta_res_lane] <= beta_res_acc;
       beta_cand_lim_q[beta_res_lane] <= beta_res_lim;
-      beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
     end
     if ((beta_state_q == B_MERGE) && beta_cmp_out_valid && beta_merge_win) begin
       beta_cand_acc_q[beta_res_lane] <= beta_res_acc;
       beta_cand_lim_q[beta_res_lane] <= beta_res_lim;
-      beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
+    end
+  end
+
+  integer lane;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < NLANE; lane = lane + 1) begin
+        beta_cand_idx_q[lane] <= {PC_ANT_IDX_W{1'b0}};
+      end
+    end else begin
+      if ((beta_state_q == B_SCAN) && beta_dat_valid &&
+          (beta_dat_idx[PC_ANT_IDX_W-1:3] == 3'd0)) begin
+        beta_cand_idx_q[beta_dat_lane] <= beta_dat_idx;
+      end
+      if ((beta_state_q == B_SCAN) && beta_cmp_out_valid && beta_cmp_gt) begin
+        beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
+      end
+      if ((beta_state_q == B_MERGE) && beta_cmp_out_valid && beta_merge_win) begin
+        beta_cand_idx_q[beta_res_lane] <= beta_res_idx;
+      end
     end
   end
 

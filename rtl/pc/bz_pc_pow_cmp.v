@@ -17,7 +17,9 @@ module bz_pc_pow_cmp (
     cmp_eq,
     cmp_px
 );
-  parameter integer SIDE_W = 1;
+  parameter integer SIDE_W = 2;
+  // The upper CTRL_W bits of the side word are control and take the reset
+  parameter integer CTRL_W = 1;
 
   `include "bz_pc_defs.vh"
 
@@ -44,7 +46,8 @@ module bz_pc_pow_cmp (
   output reg [PROD_W-1:0] cmp_px;
 
   reg [LAT-1:0] cmp_valid_q;
-  reg [SIDE_W-1:0] cmp_side_q[0:LAT-1];
+  reg [CTRL_W-1:0] cmp_ctrl_q[0:LAT-1];
+  reg [SIDE_W-CTRL_W-1:0] cmp_data_q[0:LAT-1];
 
   wire [NCHUNK*CHUNK_W-1:0] cmp_x_ext = {{(NCHUNK * CHUNK_W - PC_ACC_W) {1'b0}}, cmp_x_acc};
   wire [NCHUNK*CHUNK_W-1:0] cmp_y_ext = {{(NCHUNK * CHUNK_W - PC_ACC_W) {1'b0}}, cmp_y_acc};
@@ -75,15 +78,28 @@ module bz_pc_pow_cmp (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < LAT; i = i + 1) begin
+        cmp_ctrl_q[i] <= {CTRL_W{1'b0}};
+      end
+    end else begin
+      cmp_ctrl_q[0] <= cmp_in_side[SIDE_W-1-:CTRL_W];
+      for (i = 1; i < LAT; i = i + 1) begin
+        cmp_ctrl_q[i] <= cmp_ctrl_q[i-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    cmp_side_q[0] <= cmp_in_side;
+    cmp_data_q[0] <= cmp_in_side[SIDE_W-CTRL_W-1:0];
     for (i = 1; i < LAT; i = i + 1) begin
-      cmp_side_q[i] <= cmp_side_q[i-1];
+      cmp_data_q[i] <= cmp_data_q[i-1];
     end
   end
 
   assign cmp_out_valid = cmp_valid_q[LAT-1];
-  assign cmp_out_side  = cmp_side_q[LAT-1];
+  assign cmp_out_side  = {cmp_ctrl_q[LAT-1], cmp_data_q[LAT-1]};
 
   // Partial products, unsigned operands in signed multipliers
   genvar c;

@@ -16,7 +16,9 @@ module bz_pc_pow_pass (
     pass_out_pw,
     pass_busy
 );
-  parameter integer SIDE_W = 1;
+  parameter integer SIDE_W = 2;
+  // The upper CTRL_W bits of the side word are control and take the reset
+  parameter integer CTRL_W = 1;
 
   `include "bz_pc_defs.vh"
 
@@ -47,7 +49,8 @@ module bz_pc_pow_pass (
   output wire pass_busy;
 
   reg [LAT-1:0] pass_valid_q;
-  reg [SIDE_W-1:0] pass_side_q[0:LAT-1];
+  reg [CTRL_W-1:0] pass_ctrl_q[0:LAT-1];
+  reg [SIDE_W-CTRL_W-1:0] pass_data_q[0:LAT-1];
   reg [SW_W-1:0] pass_sw_q[0:SW_DELAY-1];
 
   integer i;
@@ -61,10 +64,23 @@ module bz_pc_pow_pass (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < LAT; i = i + 1) begin
+        pass_ctrl_q[i] <= {CTRL_W{1'b0}};
+      end
+    end else begin
+      pass_ctrl_q[0] <= pass_in_side[SIDE_W-1-:CTRL_W];
+      for (i = 1; i < LAT; i = i + 1) begin
+        pass_ctrl_q[i] <= pass_ctrl_q[i-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    pass_side_q[0] <= pass_in_side;
+    pass_data_q[0] <= pass_in_side[SIDE_W-CTRL_W-1:0];
     for (i = 1; i < LAT; i = i + 1) begin
-      pass_side_q[i] <= pass_side_q[i-1];
+      pass_data_q[i] <= pass_data_q[i-1];
     end
   end
 
@@ -76,7 +92,7 @@ module bz_pc_pow_pass (
   end
 
   assign pass_out_valid = pass_valid_q[LAT-1];
-  assign pass_out_side = pass_side_q[LAT-1];
+  assign pass_out_side = {pass_ctrl_q[LAT-1], pass_data_q[LAT-1]};
   assign pass_busy = (pass_valid_q != {LAT{1'b0}});
 
   genvar u;

@@ -244,15 +244,25 @@ module bz_pc_sym_dp (
   endgenerate
 
   // Sum stages
-  always @(posedge clk) begin
-    for (i = 0; i < PC_NUSR; i = i + 1) begin
-      dp_conj_s1[i] <= dp_row_q > i[DP_ROW_W-1:0];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_conj_s1 <= {PC_NUSR{1'b0}};
+      dp_neg_re_lo_s2 <= {PC_NUSR{1'b0}};
+      dp_neg_re_hi_s2 <= {PC_NUSR{1'b0}};
+      dp_neg_im_lo_s2 <= {PC_NUSR{1'b0}};
+      dp_neg_im_hi_s2 <= {PC_NUSR{1'b0}};
+    end else begin
+      for (i = 0; i < PC_NUSR; i = i + 1) begin
+        dp_conj_s1[i] <= dp_row_q > i[DP_ROW_W-1:0];
+      end
+      dp_neg_re_lo_s2 <= ~dp_conj_s1;
+      dp_neg_re_hi_s2 <= ~dp_conj_s1;
+      dp_neg_im_lo_s2 <= dp_conj_s1;
+      dp_neg_im_hi_s2 <= dp_conj_s1;
     end
-    dp_neg_re_lo_s2 <= ~dp_conj_s1;
-    dp_neg_re_hi_s2 <= ~dp_conj_s1;
-    dp_neg_im_lo_s2 <= dp_conj_s1;
-    dp_neg_im_hi_s2 <= dp_conj_s1;
+  end
 
+  always @(posedge clk) begin
     for (i = 0; i < PC_NUSR; i = i + 1) begin
       dp_s1_q[2*i]   <= dp_re_sum[i];
       dp_s1_q[2*i+1] <= dp_im_sum[i];
