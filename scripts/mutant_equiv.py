@@ -121,7 +121,8 @@ PROOFS = {
     "P25": {
         "top": "bz_pc_sym_dp",
         "lists": ["rtl/precoder.f"],
-        "free": ["dp_conj_s1", "dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2"],
+        "free": ["dp_conj_s1_$mux_Y_B", "dp_neg_re_lo_s2_$mux_Y_B", "dp_neg_re_hi_s2_$mux_Y_B",
+                 "dp_neg_im_lo_s2_$mux_Y_B", "dp_neg_im_hi_s2_$mux_Y_B"],
         # The two copies differ in a lane's conjugate flag only on the
         # diagonal, whose A entry has a zero imaginary part. The flag then
         # meets zero products ii and ir, and x + (0 ^ n) + n is x either way.
@@ -130,14 +131,15 @@ PROOFS = {
         # The low and high halves of a negate flag are loaded together, so
         # they agree from the first clock edge on.
         "relation": " && ".join(
-            [f"(((G(dp_conj_s1) ^ M(dp_conj_s1)) & 8'd{1 << lane}) == 8'd0 || "
+            [f"(((G(dp_conj_s1_$mux_Y_B) ^ M(dp_conj_s1_$mux_Y_B)) & 8'd{1 << lane}) == 8'd0 || "
              f"(G(g_prod[{lane}].u_cmul.u_ii.mul_a_q) == 0 && G(g_prod[{lane}].u_cmul.u_ir.mul_a_q) == 0))"
              for lane in range(8)] +
             [f"(((G({flag}) ^ M({flag})) & 8'd{1 << lane}) == 8'd0 || "
              f"(G(dp_ii[{lane}]) == 0 && G(dp_ir[{lane}]) == 0))"
-             for flag in ("dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2")
+             for flag in ("dp_neg_re_lo_s2_$mux_Y_B", "dp_neg_re_hi_s2_$mux_Y_B", "dp_neg_im_lo_s2_$mux_Y_B",
+                         "dp_neg_im_hi_s2_$mux_Y_B")
              for lane in range(8)] +
-            [f"{side}(dp_neg_{part}_lo_s2) == {side}(dp_neg_{part}_hi_s2)"
+            [f"{side}(dp_neg_{part}_lo_s2_$mux_Y_B) == {side}(dp_neg_{part}_hi_s2_$mux_Y_B)"
              for side in ("G", "M") for part in ("re", "im")]),
     },
     "P12": {
