@@ -348,15 +348,18 @@ module bz_chan (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_wr_q <= 1'b0;
+      chan_wr_user_q <= 3'd0;
     end else begin
       chan_wr_q <= chan_write;
+      if (chan_write) begin
+        chan_wr_user_q <= chan_beat_idx[2:0];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (chan_write) begin
       chan_wr_data_q <= chan_pack;
-      chan_wr_user_q <= chan_beat_idx[2:0];
       chan_wr_addr_q <= chan_beat_idx[CHAN_CNT_W-1:3];
     end
   end
@@ -373,14 +376,15 @@ module bz_chan (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_h_rd_en_q <= 1'b0;
+      chan_h_rd_plane_q <= 1'b0;
     end else begin
       chan_h_rd_en_q <= mf_h_rd_en;
+      chan_h_rd_plane_q <= mf_h_rd_plane;
     end
   end
 
   always @(posedge clk) begin
-    chan_h_rd_plane_q <= mf_h_rd_plane;
-    chan_h_rd_addr_q  <= mf_h_rd_addr;
+    chan_h_rd_addr_q <= mf_h_rd_addr;
   end
 
   // H^H planes. The loader writes one bank of its plane while the matched

@@ -72,14 +72,22 @@ module bz_chan_gram (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_upd_group_q <= 3'd0;
+      gram_upd_k_q <= {CHAN_K_W{1'b0}};
+    end else if (gram_group_done) begin
+      gram_upd_group_q <= gram_in_group;
+      gram_upd_k_q <= gram_in_k;
+    end
+  end
+
   always @(posedge clk) begin
     if (gram_group_done) begin
       for (idx = 0; idx < BZ_NUSR - 1; idx = idx + 1) begin
         gram_upd_q[idx] <= gram_fill_q[idx];
       end
       gram_upd_q[BZ_NUSR-1] <= gram_in_data;
-      gram_upd_group_q <= gram_in_group;
-      gram_upd_k_q <= gram_in_k;
     end else if (gram_upd_active_q) begin
       for (idx = 0; idx < BZ_NUSR; idx = idx + 1) begin
         gram_upd_q[idx] <= {{ELEM_W{1'b0}}, gram_upd_q[idx][BZ_H_WORD_W-1:ELEM_W]};
@@ -110,16 +118,16 @@ module bz_chan_gram (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram_valid_o <= 1'b0;
+      gram_first_o <= 1'b0;
+      gram_last_o  <= 1'b0;
+      gram_k_o     <= {CHAN_K_W{1'b0}};
     end else begin
       gram_valid_o <= gram_upd_active_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gram_upd_active_q) begin
-      gram_first_o <= (gram_upd_group_q == 3'd0) && (gram_upd_ant_q == 3'd0);
-      gram_last_o  <= (gram_upd_group_q == LAST_IDX) && (gram_upd_ant_q == LAST_IDX);
-      gram_k_o     <= gram_upd_k_q;
+      if (gram_upd_active_q) begin
+        gram_first_o <= (gram_upd_group_q == 3'd0) && (gram_upd_ant_q == 3'd0);
+        gram_last_o  <= (gram_upd_group_q == LAST_IDX) && (gram_upd_ant_q == LAST_IDX);
+        gram_k_o     <= gram_upd_k_q;
+      end
     end
   end
 
@@ -132,16 +140,16 @@ module bz_chan_gram (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram_valid_p <= 1'b0;
+      gram_first_p <= 1'b0;
+      gram_last_p  <= 1'b0;
+      gram_k_p     <= {CHAN_K_W{1'b0}};
     end else begin
       gram_valid_p <= gram_valid_o;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gram_valid_o) begin
-      gram_first_p <= gram_first_o;
-      gram_last_p  <= gram_last_o;
-      gram_k_p     <= gram_k_o;
+      if (gram_valid_o) begin
+        gram_first_p <= gram_first_o;
+        gram_last_p  <= gram_last_o;
+        gram_k_p     <= gram_k_o;
+      end
     end
   end
 
@@ -158,20 +166,20 @@ module bz_chan_gram (
       gram_valid_s <= 1'b0;
       gram_valid_a <= 1'b0;
       gram_last_a  <= 1'b0;
+      gram_last_s  <= 1'b0;
+      gram_k_s     <= {CHAN_K_W{1'b0}};
+      gram_k_a     <= {CHAN_K_W{1'b0}};
     end else begin
       gram_valid_s <= gram_valid_p;
       gram_valid_a <= gram_valid_s;
       gram_last_a  <= gram_valid_s && gram_last_s;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gram_valid_p) begin
-      gram_last_s <= gram_last_p;
-      gram_k_s    <= gram_k_p;
-    end
-    if (gram_valid_s) begin
-      gram_k_a <= gram_k_s;
+      if (gram_valid_p) begin
+        gram_last_s <= gram_last_p;
+        gram_k_s    <= gram_k_p;
+      end
+      if (gram_valid_s) begin
+        gram_k_a <= gram_k_s;
+      end
     end
   end
 
@@ -199,11 +207,18 @@ module bz_chan_gram (
           prod_ii_p <= im_o * im_o;
         end
         if (gram_valid_p) begin
-          sum_s   <= prod_rr_p + prod_ii_p;
-          first_s <= gram_first_p;
+          sum_s <= prod_rr_p + prod_ii_p;
         end
         if (gram_valid_s) begin
           acc_a <= first_s ? sum_ext : acc_a + sum_ext;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_s <= 1'b0;
+        end else if (gram_valid_p) begin
+          first_s <= gram_first_p;
         end
       end
 
@@ -258,11 +273,18 @@ module bz_chan_gram (
           if (gram_valid_p) begin
             sum_re_s <= prod_rr_p + prod_ii_p;
             sum_im_s <= prod_ri_p - prod_ir_p;
-            first_s  <= gram_first_p;
           end
           if (gram_valid_s) begin
             acc_re_a <= first_s ? sum_re_ext : acc_re_a + sum_re_ext;
             acc_im_a <= first_s ? sum_im_ext : acc_im_a + sum_im_ext;
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            first_s <= 1'b0;
+          end else if (gram_valid_p) begin
+            first_s <= gram_first_p;
           end
         end
 

@@ -106,18 +106,23 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s1 <= 1'b0;
+      norm_mask_s1  <= {BZ_NUSR{1'b0}};
+      norm_k_s1     <= {CHAN_K_W{1'b0}};
+      norm_gbuf_s1  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s1 <= norm_in_valid;
+      if (norm_in_valid) begin
+        norm_mask_s1 <= norm_in_mask;
+        norm_k_s1    <= norm_in_k;
+        norm_gbuf_s1 <= norm_in_gbuf;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (norm_in_valid) begin
-      norm_gd_s1   <= norm_in_gd;
-      norm_go_s1   <= norm_in_go;
-      norm_mask_s1 <= norm_in_mask;
-      norm_k_s1    <= norm_in_k;
-      norm_gbuf_s1 <= norm_in_gbuf;
+      norm_gd_s1 <= norm_in_gd;
+      norm_go_s1 <= norm_in_go;
     end
   end
 
@@ -151,8 +156,14 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s2 <= 1'b0;
+      norm_k_s2     <= {CHAN_K_W{1'b0}};
+      norm_gbuf_s2  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s2 <= norm_valid_s1;
+      if (norm_valid_s1) begin
+        norm_k_s2    <= norm_k_s1;
+        norm_gbuf_s2 <= norm_gbuf_s1;
+      end
     end
   end
 
@@ -162,8 +173,6 @@ module bz_chan_norm (
       norm_quad1_s2 <= norm_quad_s1[1];
       norm_gd_s2    <= norm_gd_s1;
       norm_go_s2    <= norm_go_s1;
-      norm_k_s2     <= norm_k_s1;
-      norm_gbuf_s2  <= norm_gbuf_s1;
     end
   end
 
@@ -178,8 +187,14 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s3 <= 1'b0;
+      norm_k_s3     <= {CHAN_K_W{1'b0}};
+      norm_gbuf_s3  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s3 <= norm_valid_s2;
+      if (norm_valid_s2) begin
+        norm_k_s3    <= norm_k_s2;
+        norm_gbuf_s3 <= norm_gbuf_s2;
+      end
     end
   end
 
@@ -188,8 +203,6 @@ module bz_chan_norm (
       norm_exp_s3  <= norm_exponent(norm_umax(norm_quad0_s2, norm_quad1_s2));
       norm_gd_s3   <= norm_gd_s2;
       norm_go_s3   <= norm_go_s2;
-      norm_k_s3    <= norm_k_s2;
-      norm_gbuf_s3 <= norm_gbuf_s2;
     end
   end
 
@@ -215,8 +228,14 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s4 <= 1'b0;
+      norm_k_s4     <= {CHAN_K_W{1'b0}};
+      norm_gbuf_s4  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s4 <= norm_valid_s3;
+      if (norm_valid_s3) begin
+        norm_k_s4    <= norm_k_s3;
+        norm_gbuf_s4 <= norm_gbuf_s3;
+      end
     end
   end
 
@@ -227,8 +246,6 @@ module bz_chan_norm (
             norm_exp_s3;
       end
       norm_exp_s4  <= norm_exp_s3;
-      norm_k_s4    <= norm_k_s3;
-      norm_gbuf_s4 <= norm_gbuf_s3;
     end
   end
 
@@ -251,8 +268,14 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s5 <= 1'b0;
+      norm_k_s5     <= {CHAN_K_W{1'b0}};
+      norm_gbuf_s5  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s5 <= norm_valid_s4;
+      if (norm_valid_s4) begin
+        norm_k_s5    <= norm_k_s4;
+        norm_gbuf_s5 <= norm_gbuf_s4;
+      end
     end
   end
 
@@ -273,8 +296,6 @@ module bz_chan_norm (
         norm_high_s5[idx]  <= norm_half_s4[idx][NORM_SH_W-1:NORM_LOW_W];
       end
       norm_exp_s5  <= norm_exp_s4;
-      norm_k_s5    <= norm_k_s4;
-      norm_gbuf_s5 <= norm_gbuf_s4;
     end
   end
 
@@ -311,8 +332,12 @@ module bz_chan_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s6 <= 1'b0;
+      norm_gbuf_s6  <= {CHAN_GBUF_W{1'b0}};
     end else begin
       norm_valid_s6 <= norm_valid_s5;
+      if (norm_valid_s5) begin
+        norm_gbuf_s6 <= norm_gbuf_s5;
+      end
     end
   end
 
@@ -320,7 +345,6 @@ module bz_chan_norm (
     if (norm_valid_s5) begin
       norm_word_s6 <= norm_word_s5;
       norm_k_s6    <= norm_k_s5;
-      norm_gbuf_s6 <= norm_gbuf_s5;
     end
   end
 
