@@ -665,8 +665,10 @@ module bz_comb (
     end
   end
 
-  always @(posedge clk) begin
-    if (comb_hov_load) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_hov_q <= {COMB_CTXQ_W{1'b0}};
+    end else if (comb_hov_load) begin
       comb_hov_q <= comb_ctxq_out_data;
     end
   end

@@ -204,19 +204,26 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s1 <= 1'b0;
       dp_end_s1   <= 1'b0;
+      dp_kind_z_s1 <= 1'b0;
+      dp_j_s1 <= {COMB_J_W{1'b0}};
+      dp_k_s1 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s1 <= {COMB_ZBUF_W{1'b0}};
+      dp_gbuf_s1 <= {COMB_GBUF_W{1'b0}};
     end else begin
       dp_valid_s1 <= dp_in_valid;
       dp_end_s1   <= dp_in_end;
+      if (dp_in_valid) begin
+        dp_kind_z_s1 <= dp_in_kind_z;
+        dp_j_s1 <= dp_in_j;
+        dp_k_s1 <= dp_in_k;
+        dp_zbuf_s1 <= dp_in_zbuf;
+        dp_gbuf_s1 <= dp_in_gbuf;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (dp_in_valid) begin
-      dp_kind_z_s1 <= dp_in_kind_z;
-      dp_j_s1 <= dp_in_j;
-      dp_k_s1 <= dp_in_k;
-      dp_zbuf_s1 <= dp_in_zbuf;
-      dp_gbuf_s1 <= dp_in_gbuf;
       dp_data_s1 <= dp_in_data;
       dp_prev_s1 <= dp_data_s1;
     end
@@ -321,9 +328,21 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s2 <= 1'b0;
       dp_end_s2   <= 1'b0;
+      dp_kind_z_s2 <= 1'b0;
+      dp_j_s2 <= {COMB_J_W{1'b0}};
+      dp_k_s2 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s2 <= {COMB_ZBUF_W{1'b0}};
+      dp_gbuf_s2 <= {COMB_GBUF_W{1'b0}};
     end else begin
       dp_valid_s2 <= dp_valid_s1;
       dp_end_s2   <= dp_end_s1;
+      if (dp_valid_s1) begin
+        dp_kind_z_s2 <= dp_kind_z_s1;
+        dp_j_s2 <= dp_j_s1;
+        dp_k_s2 <= dp_k_s1;
+        dp_zbuf_s2 <= dp_zbuf_s1;
+        dp_gbuf_s2 <= dp_gbuf_s1;
+      end
     end
   end
 
@@ -336,11 +355,6 @@ module bz_comb_dp (
         dp_emax_s2  <= dp_emax_s1;
         dp_shift_s2 <= dp_shift_s1;
       end
-      dp_kind_z_s2 <= dp_kind_z_s1;
-      dp_j_s2 <= dp_j_s1;
-      dp_k_s2 <= dp_k_s1;
-      dp_zbuf_s2 <= dp_zbuf_s1;
-      dp_gbuf_s2 <= dp_gbuf_s1;
     end
   end
 
@@ -359,9 +373,21 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s3 <= 1'b0;
       dp_end_s3   <= 1'b0;
+      dp_kind_z_s3 <= 1'b0;
+      dp_j_s3 <= {COMB_J_W{1'b0}};
+      dp_k_s3 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s3 <= {COMB_ZBUF_W{1'b0}};
+      dp_gbuf_s3 <= {COMB_GBUF_W{1'b0}};
     end else begin
       dp_valid_s3 <= dp_valid_s2;
       dp_end_s3   <= dp_end_s2;
+      if (dp_valid_s2) begin
+        dp_kind_z_s3 <= dp_kind_z_s2;
+        dp_j_s3 <= dp_j_s2;
+        dp_k_s3 <= dp_k_s2;
+        dp_zbuf_s3 <= dp_zbuf_s2;
+        dp_gbuf_s3 <= dp_gbuf_s2;
+      end
     end
   end
 
@@ -373,11 +399,6 @@ module bz_comb_dp (
               dp_shift_s2[unit*COMB_EXP_W+:COMB_EXP_W];
         end
       end
-      dp_kind_z_s3 <= dp_kind_z_s2;
-      dp_j_s3 <= dp_j_s2;
-      dp_k_s3 <= dp_k_s2;
-      dp_zbuf_s3 <= dp_zbuf_s2;
-      dp_gbuf_s3 <= dp_gbuf_s2;
       dp_emax_s3 <= dp_emax_s2;
     end
   end
@@ -408,9 +429,19 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s4 <= 1'b0;
       dp_end_s4   <= 1'b0;
+      dp_kind_z_s4 <= 1'b0;
+      dp_j_s4 <= {COMB_J_W{1'b0}};
+      dp_k_s4 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s4 <= {COMB_ZBUF_W{1'b0}};
     end else begin
       dp_valid_s4 <= dp_valid_s3;
       dp_end_s4   <= dp_end_s3;
+      if (dp_valid_s3) begin
+        dp_kind_z_s4 <= dp_kind_z_s3;
+        dp_j_s4 <= dp_j_s3;
+        dp_k_s4 <= dp_k_s3;
+        dp_zbuf_s4 <= dp_zbuf_s3;
+      end
     end
   end
 
@@ -419,10 +450,6 @@ module bz_comb_dp (
       for (idx = 0; idx < NV; idx = idx + 1) begin
         dp_rnd_s4[idx] <= dp_inc_s3[idx][COMB_HALF_W-1:1];
       end
-      dp_kind_z_s4 <= dp_kind_z_s3;
-      dp_j_s4 <= dp_j_s3;
-      dp_k_s4 <= dp_k_s3;
-      dp_zbuf_s4 <= dp_zbuf_s3;
       dp_emax_s4 <= dp_emax_s3;
     end
   end
@@ -442,9 +469,19 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s5 <= 1'b0;
       dp_end_s5   <= 1'b0;
+      dp_kind_z_s5 <= 1'b0;
+      dp_j_s5 <= {COMB_J_W{1'b0}};
+      dp_k_s5 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s5 <= {COMB_ZBUF_W{1'b0}};
     end else begin
       dp_valid_s5 <= dp_valid_s4;
       dp_end_s5   <= dp_end_s4;
+      if (dp_valid_s4) begin
+        dp_kind_z_s5 <= dp_kind_z_s4;
+        dp_j_s5 <= dp_j_s4;
+        dp_k_s5 <= dp_k_s4;
+        dp_zbuf_s5 <= dp_zbuf_s4;
+      end
     end
   end
 
@@ -454,10 +491,6 @@ module bz_comb_dp (
         dp_sum_s5[idx] <= dp_sext(dp_rnd_s4[idx]) + dp_sext(dp_rnd_s4[COMB_NVAL+idx]) +
             dp_sext(dp_rnd_s4[2*COMB_NVAL+idx]) + dp_sext(dp_rnd_s4[3*COMB_NVAL+idx]);
       end
-      dp_kind_z_s5 <= dp_kind_z_s4;
-      dp_j_s5 <= dp_j_s4;
-      dp_k_s5 <= dp_k_s4;
-      dp_zbuf_s5 <= dp_zbuf_s4;
       dp_emax_s5 <= dp_emax_s4;
       dp_zd_s5 <= {2'b00, chan_gexp_rd_data} + {{COMB_EXP_W{1'b0}}, 1'b1} - {1'b0, dp_emax_s4};
     end
@@ -503,9 +536,19 @@ module bz_comb_dp (
     if (!rst_n) begin
       dp_valid_s6 <= 1'b0;
       dp_end_s6   <= 1'b0;
+      dp_kind_z_s6 <= 1'b0;
+      dp_j_s6 <= {COMB_J_W{1'b0}};
+      dp_k_s6 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s6 <= {COMB_ZBUF_W{1'b0}};
     end else begin
       dp_valid_s6 <= dp_valid_s5;
       dp_end_s6   <= dp_end_s5;
+      if (dp_valid_s5) begin
+        dp_kind_z_s6 <= dp_kind_z_s5;
+        dp_j_s6 <= dp_j_s5;
+        dp_k_s6 <= dp_k_s5;
+        dp_zbuf_s6 <= dp_zbuf_s5;
+      end
     end
   end
 
@@ -515,10 +558,6 @@ module bz_comb_dp (
         dp_g_s6[idx] <= dp_sat_g(dp_gwide_s5[idx]);
         dp_zhalf_s6[idx] <= dp_zhalf_d5[idx];
       end
-      dp_kind_z_s6 <= dp_kind_z_s5;
-      dp_j_s6 <= dp_j_s5;
-      dp_k_s6 <= dp_k_s5;
-      dp_zbuf_s6 <= dp_zbuf_s5;
     end
   end
 
@@ -550,10 +589,16 @@ module bz_comb_dp (
       dp_norm_valid_s7 <= 1'b0;
       dp_z_wr_s7 <= 1'b0;
       dp_end_s7 <= 1'b0;
+      dp_k_s7 <= {COMB_K_W{1'b0}};
+      dp_zbuf_s7 <= {COMB_ZBUF_W{1'b0}};
     end else begin
       dp_norm_valid_s7 <= dp_g_beat_s6 && (dp_j_s6 == COMB_G_JLAST);
       dp_z_wr_s7 <= dp_z_beat_s6 && (dp_j_s6 == COMB_Z_JLAST);
       dp_end_s7 <= dp_end_s6;
+      if (dp_valid_s6) begin
+        dp_k_s7 <= dp_k_s6;
+        dp_zbuf_s7 <= dp_zbuf_s6;
+      end
     end
   end
 
@@ -579,13 +624,6 @@ module bz_comb_dp (
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (dp_valid_s6) begin
-      dp_k_s7 <= dp_k_s6;
-      dp_zbuf_s7 <= dp_zbuf_s6;
-    end
-  end
 
   // Outputs
   reg [BZ_NUSR*COMB_G_W-1:0] dp_gd_bus;

@@ -92,7 +92,8 @@ module bz_comb_lane (
   // flops here rather than behind the FIFO's read multiplexer, which kept the
   // block-context write from closing at 480 MHz.
   reg lane_head_valid_q;
-  reg [COMB_BEAT_W-1:0] lane_head_q;
+  reg lane_head_last_q;
+  reg [BZ_RU_W-1:0] lane_head_q;
 
   assign lane_fifo_read = lane_fifo_out_valid && (!lane_head_valid_q || lane_head_pop);
 
@@ -104,14 +105,22 @@ module bz_comb_lane (
     end
   end
 
-  always @(posedge clk) begin
-    if (lane_fifo_read) begin
-      lane_head_q <= lane_fifo_out_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_head_last_q <= 1'b0;
+    end else if (lane_fifo_read) begin
+      lane_head_last_q <= lane_fifo_out_data[COMB_BEAT_W-1];
     end
   end
 
-  assign lane_data = lane_head_q[BZ_RU_W-1:0];
-  assign lane_last = lane_head_q[COMB_BEAT_W-1];
+  always @(posedge clk) begin
+    if (lane_fifo_read) begin
+      lane_head_q <= lane_fifo_out_data[BZ_RU_W-1:0];
+    end
+  end
+
+  assign lane_data = lane_head_q;
+  assign lane_last = lane_head_last_q;
 
   // Frame position
   reg  lane_in_frame_q;
