@@ -348,19 +348,25 @@ module bz_mf (
     if (!rst_n) begin
       mf_valid_s1 <= 1'b0;
       mf_end_s1   <= 1'b0;
+      mf_beat_s1  <= {MF_CNT_W{1'b0}};
+      mf_plane_s1 <= 1'b0;
+      mf_gbuf_s1  <= {MF_GBUF_W{1'b0}};
+      mf_zbuf_s1  <= {MF_ZBUF_W{1'b0}};
     end else begin
       mf_valid_s1 <= mf_inject;
       mf_end_s1   <= mf_blk_end;
+      if (mf_inject) begin
+        mf_beat_s1 <= mf_start ? {MF_CNT_W{1'b0}} : mf_cnt_q;
+        mf_plane_s1 <= ctrl_in_plane;
+        mf_gbuf_s1 <= ctrl_in_gbuf;
+        mf_zbuf_s1 <= mf_start ? mf_new_zbuf : mf_blk_zbuf_q;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (mf_inject) begin
       mf_y_s1 <= mf_fifo_out_data[BZ_AXIS_W-1:0];
-      mf_beat_s1 <= mf_start ? {MF_CNT_W{1'b0}} : mf_cnt_q;
-      mf_plane_s1 <= ctrl_in_plane;
-      mf_gbuf_s1 <= ctrl_in_gbuf;
-      mf_zbuf_s1 <= mf_start ? mf_new_zbuf : mf_blk_zbuf_q;
     end
   end
 
@@ -470,8 +476,10 @@ module bz_mf (
     end
   end
 
-  always @(posedge clk) begin
-    if (mf_hov_load) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_hov_q <= {MF_CTXQ_W{1'b0}};
+    end else if (mf_hov_load) begin
       mf_hov_q <= mf_ctxq_out_data;
     end
   end

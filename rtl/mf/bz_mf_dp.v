@@ -117,28 +117,40 @@ module bz_mf_dp (
       dp_valid_w2 <= 1'b0;
       dp_end_w1   <= 1'b0;
       dp_end_w2   <= 1'b0;
+      dp_k_w1 <= {MF_K_W{1'b0}};
+      dp_k_w2 <= {MF_K_W{1'b0}};
+      dp_group_w1 <= 3'd0;
+      dp_group_w2 <= 3'd0;
+      dp_gbuf_w1 <= {MF_GBUF_W{1'b0}};
+      dp_gbuf_w2 <= {MF_GBUF_W{1'b0}};
+      dp_zbuf_w1 <= {MF_ZBUF_W{1'b0}};
+      dp_zbuf_w2 <= {MF_ZBUF_W{1'b0}};
     end else begin
       dp_valid_w1 <= dp_in_valid;
       dp_valid_w2 <= dp_valid_w1;
       dp_end_w1   <= dp_in_end;
       dp_end_w2   <= dp_end_w1;
+      if (dp_in_valid) begin
+        dp_k_w1 <= dp_in_k;
+        dp_group_w1 <= dp_in_group;
+        dp_gbuf_w1 <= dp_in_gbuf;
+        dp_zbuf_w1 <= dp_in_zbuf;
+      end
+      if (dp_valid_w1) begin
+        dp_k_w2 <= dp_k_w1;
+        dp_group_w2 <= dp_group_w1;
+        dp_gbuf_w2 <= dp_gbuf_w1;
+        dp_zbuf_w2 <= dp_zbuf_w1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (dp_in_valid) begin
       dp_y_w1 <= dp_in_y;
-      dp_k_w1 <= dp_in_k;
-      dp_group_w1 <= dp_in_group;
-      dp_gbuf_w1 <= dp_in_gbuf;
-      dp_zbuf_w1 <= dp_in_zbuf;
     end
     if (dp_valid_w1) begin
       dp_y_w2 <= dp_y_w1;
-      dp_k_w2 <= dp_k_w1;
-      dp_group_w2 <= dp_group_w1;
-      dp_gbuf_w2 <= dp_gbuf_w1;
-      dp_zbuf_w2 <= dp_zbuf_w1;
     end
   end
 
@@ -165,33 +177,40 @@ module bz_mf_dp (
     if (!rst_n) begin
       dp_valid_q <= {(NSTAGE - 2) {1'b0}};
       dp_end_q   <= {(NSTAGE - 1) {1'b0}};
+      for (st = 2; st <= NSTAGE - 1; st = st + 1) begin
+        dp_k_q[st] <= {MF_K_W{1'b0}};
+        dp_zbuf_q[st] <= {MF_ZBUF_W{1'b0}};
+      end
+      for (st = 2; st <= NSTAGE - 2; st = st + 1) begin
+        dp_group_q[st] <= 3'd0;
+      end
     end else begin
       dp_valid_q <= {dp_sub_done_s7, dp_valid_q[6:2], dp_valid_w2};
       dp_end_q   <= {dp_end_q[NSTAGE-1:2], dp_end_w2};
+      if (dp_valid_w2) begin
+        dp_k_q[2] <= dp_k_w2;
+        dp_group_q[2] <= dp_group_w2;
+        dp_zbuf_q[2] <= dp_zbuf_w2;
+      end
+      for (st = 3; st <= NSTAGE - 1; st = st + 1) begin
+        if (dp_valid_q[st-1]) begin
+          dp_k_q[st] <= dp_k_q[st-1];
+          dp_zbuf_q[st] <= dp_zbuf_q[st-1];
+        end
+      end
+      for (st = 3; st <= NSTAGE - 2; st = st + 1) begin
+        if (dp_valid_q[st-1]) begin
+          dp_group_q[st] <= dp_group_q[st-1];
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (dp_valid_w2) begin
-      dp_k_q[2] <= dp_k_w2;
-      dp_group_q[2] <= dp_group_w2;
-      dp_zbuf_q[2] <= dp_zbuf_w2;
-    end
     if (dp_valid_q[2]) begin
       dp_exp_q[3] <= dp_exp_s2;
       if (dp_group_q[2] == 3'd0) begin
         dp_exp_hold_q <= chan_gexp_rd_data;
-      end
-    end
-    for (st = 3; st <= NSTAGE - 1; st = st + 1) begin
-      if (dp_valid_q[st-1]) begin
-        dp_k_q[st] <= dp_k_q[st-1];
-        dp_zbuf_q[st] <= dp_zbuf_q[st-1];
-      end
-    end
-    for (st = 3; st <= NSTAGE - 2; st = st + 1) begin
-      if (dp_valid_q[st-1]) begin
-        dp_group_q[st] <= dp_group_q[st-1];
       end
     end
     for (st = 4; st <= NSTAGE - 2; st = st + 1) begin
@@ -302,7 +321,6 @@ module bz_mf_dp (
           end
         end
         if (dp_valid_q[5]) begin
-          first_s6 <= (dp_group_q[5] == 3'd0);
           sum_re_s6 <= dp_sext(
               part_re_s5[0]
           ) + dp_sext(
@@ -332,6 +350,14 @@ module bz_mf_dp (
         end
       end
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_s6 <= 1'b0;
+        end else if (dp_valid_q[5]) begin
+          first_s6 <= (dp_group_q[5] == 3'd0);
+        end
+      end
+
       always @(posedge clk) begin
         if (dp_valid_q[8]) begin
           mf_z_wr_data[gu*BZ_CPLX_W+:BZ_MANT_W] <= dp_sat(inc_re_s8);
@@ -344,15 +370,18 @@ module bz_mf_dp (
   // z write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_z_wr_en <= 1'b0;
+      mf_z_wr_en  <= 1'b0;
+      mf_z_wr_buf <= {MF_ZBUF_W{1'b0}};
     end else begin
       mf_z_wr_en <= dp_valid_q[8];
+      if (dp_valid_q[8]) begin
+        mf_z_wr_buf <= dp_zbuf_q[8];
+      end
     end
   end
 
   always @(posedge clk) begin
     if (dp_valid_q[8]) begin
-      mf_z_wr_buf  <= dp_zbuf_q[8];
       mf_z_wr_addr <= dp_k_q[8];
     end
   end
