@@ -148,6 +148,14 @@ module bz_seq_scal (
       sc_rho_valid_s2 <= 1'b0;
       sc_rho_valid_s3 <= 1'b0;
       sc_lu_pend_q    <= 1'b0;
+      sc_t_hdl_s1     <= {BZ_HDL_W{1'b0}};
+      sc_t_n128_s1    <= 1'b0;
+      sc_t_hdl_s2     <= {BZ_HDL_W{1'b0}};
+      sc_t_n128_s2    <= 1'b0;
+      sc_rho_hdl_s1   <= {BZ_HDL_W{1'b0}};
+      sc_rho_hdl_s2   <= {BZ_HDL_W{1'b0}};
+      sc_rho_hdl_s3   <= {BZ_HDL_W{1'b0}};
+      sc_lu_hdl_q     <= {BZ_HDL_W{1'b0}};
     end else begin
       sc_t_valid_s1   <= sol_t_valid;
       sc_t_valid_s2   <= sc_t_valid_s1;
@@ -159,20 +167,20 @@ module bz_seq_scal (
       end else if (sc_lu_go) begin
         sc_lu_pend_q <= 1'b0;
       end
+      sc_t_hdl_s1   <= sc_t_hdl;
+      sc_t_n128_s1  <= (sc_t_ncode == BZ_N128);
+      sc_t_hdl_s2   <= sc_t_hdl_s1;
+      sc_t_n128_s2  <= sc_t_n128_s1;
+      sc_rho_hdl_s1 <= dm_rho_hdl;
+      sc_rho_hdl_s2 <= sc_rho_hdl_s1;
+      sc_rho_hdl_s3 <= sc_rho_hdl_s2;
+      if (sc_rho_valid_s3) begin
+        sc_lu_hdl_q <= sc_rho_hdl_s3;
+      end
     end
   end
 
   always @(posedge clk) begin
-    sc_t_hdl_s1   <= sc_t_hdl;
-    sc_t_n128_s1  <= (sc_t_ncode == BZ_N128);
-    sc_t_hdl_s2   <= sc_t_hdl_s1;
-    sc_t_n128_s2  <= sc_t_n128_s1;
-    sc_rho_hdl_s1 <= dm_rho_hdl;
-    sc_rho_hdl_s2 <= sc_rho_hdl_s1;
-    sc_rho_hdl_s3 <= sc_rho_hdl_s2;
-    if (sc_rho_valid_s3) begin
-      sc_lu_hdl_q <= sc_rho_hdl_s3;
-    end
     if (sc_lu_go) begin
       sc_noise_q <= sc_ctx_noise[sc_lu_hdl_q*BZ_RHO_W+:BZ_RHO_W];
     end
@@ -190,15 +198,15 @@ module bz_seq_scal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_op_valid_q <= {OP_STAGES{1'b0}};
+      sc_op_kind_q  <= {(OP_STAGES * 2) {1'b0}};
+      sc_op_hdl_q   <= {(OP_STAGES * BZ_HDL_W) {1'b0}};
+      sc_op_n128_q  <= {OP_STAGES{1'b0}};
     end else begin
       sc_op_valid_q <= {sc_op_valid_q[OP_STAGES-2:0], sc_issue};
+      sc_op_kind_q  <= {sc_op_kind_q[(OP_STAGES-1)*2-1:0], sc_issue_kind};
+      sc_op_hdl_q   <= {sc_op_hdl_q[(OP_STAGES-1)*BZ_HDL_W-1:0], sc_issue_hdl};
+      sc_op_n128_q  <= {sc_op_n128_q[OP_STAGES-2:0], sc_issue_n128};
     end
-  end
-
-  always @(posedge clk) begin
-    sc_op_kind_q <= {sc_op_kind_q[(OP_STAGES-1)*2-1:0], sc_issue_kind};
-    sc_op_hdl_q  <= {sc_op_hdl_q[(OP_STAGES-1)*BZ_HDL_W-1:0], sc_issue_hdl};
-    sc_op_n128_q <= {sc_op_n128_q[OP_STAGES-2:0], sc_issue_n128};
   end
 
   assign sc_m0_valid = sc_op_valid_q[M0_STAGE-1];

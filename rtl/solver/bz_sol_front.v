@@ -415,9 +415,14 @@ module bz_sol_front (
           end
         end
 
-        always @(posedge clk) begin
-          lower_sel_q <= |(fr_phase_sel & lower);
-          lower_q <= lower_sel_q;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            lower_sel_q <= 1'b0;
+            lower_q <= 1'b0;
+          end else begin
+            lower_sel_q <= |(fr_phase_sel & lower);
+            lower_q <= lower_sel_q;
+          end
         end
 
         bz_cmul u_cm (

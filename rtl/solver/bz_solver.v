@@ -73,8 +73,18 @@ module bz_solver (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sol_valid_s1 <= 1'b0;
+      sol_mask_s1 <= {BZ_NUSR{1'b0}};
+      sol_pt_s1 <= {BZ_PT_W{1'b0}};
+      sol_first_s1 <= 1'b0;
+      sol_last_s1 <= 1'b0;
     end else begin
       sol_valid_s1 <= seq_sol_valid;
+      if (seq_sol_valid) begin
+        sol_mask_s1 <= seq_sol_mask;
+        sol_pt_s1 <= seq_sol_pt;
+        sol_first_s1 <= seq_sol_first;
+        sol_last_s1 <= seq_sol_last;
+      end
     end
   end
 
@@ -84,10 +94,6 @@ module bz_solver (
       sol_z_s1 <= seq_sol_z;
       sol_xb_s1 <= seq_sol_xb;
       sol_lu_s1 <= seq_sol_lu;
-      sol_mask_s1 <= seq_sol_mask;
-      sol_pt_s1 <= seq_sol_pt;
-      sol_first_s1 <= seq_sol_first;
-      sol_last_s1 <= seq_sol_last;
     end
   end
 
