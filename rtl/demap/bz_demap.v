@@ -167,8 +167,12 @@ module bz_demap (
     end
   end
 
-  always @(posedge clk) begin
-    if (dm_pipe_en) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 1; k <= DM_NSTAGE; k = k + 1) begin
+        dm_ctl_q[k] <= {CTL_W{1'b0}};
+      end
+    end else if (dm_pipe_en) begin
       dm_ctl_q[1] <= dm_ctl_in;
       for (k = 2; k <= DM_NSTAGE; k = k + 1) begin
         dm_ctl_q[k] <= dm_ctl_q[k-1];
@@ -289,6 +293,7 @@ module bz_demap (
       for (gd = 0; gd < 2; gd = gd + 1) begin : g_dim
         bz_demap_dim u_dim (
             .clk(clk),
+            .rst_n(rst_n),
             .dim_en(dm_pipe_en),
             .dim_y_s0(xf_i_data[gl*BZ_CPLX_W+gd*BZ_MANT_W+:BZ_MANT_W]),
             .dim_ig_s0(dm_ig_in[gl]),

@@ -5,6 +5,7 @@
 // rho needs. Every stage advances on dim_en, so a frozen pass resumes in place.
 module bz_demap_dim (
     clk,
+    rst_n,
     dim_en,
     dim_y_s0,
     dim_ig_s0,
@@ -39,6 +40,7 @@ module bz_demap_dim (
   localparam [DM_SHIFT_W-1:0] IG_OUT_WIDTH = BZ_LAMBDA_W[DM_SHIFT_W-1:0];
 
   input wire clk;
+  input wire rst_n;
   input wire dim_en;
   input wire [BZ_MANT_W-1:0] dim_y_s0;
   input wire [BZ_F_W-1:0] dim_ig_s0;
@@ -197,8 +199,12 @@ module bz_demap_dim (
   // Modulation travels with the sample
   reg [1:0] dm_mod_q[1:DM_S_NCODE];
 
-  always @(posedge clk) begin
-    if (dim_en) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 1; k <= DM_S_NCODE; k = k + 1) begin
+        dm_mod_q[k] <= 2'd0;
+      end
+    end else if (dim_en) begin
       dm_mod_q[1] <= dim_mod_s0;
       for (k = 2; k <= DM_S_NCODE; k = k + 1) begin
         dm_mod_q[k] <= dm_mod_q[k-1];
