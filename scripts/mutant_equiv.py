@@ -157,14 +157,14 @@ PROOFS = {
         # reset step. That part holds from the first cycle with the reset
         # input low, the start of every run.
         "relation": "G(rst_n_$sdff_SRST_Q) != 2'b10 && "
-                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post) == 3'd0) && "
+                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post_$mux_Y_B) == 3'd0) && "
                     "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
-                    "G(u_unit.s1_post) == 3'd0 && "
-                    "(G(u_unit.s2_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
+                    "G(u_unit.s1_post_$mux_Y_B) == 3'd0 && "
+                    "(G(u_unit.s1_post_$sdff_D_Q) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
                     "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
-                    "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
+                    "(G(u_unit.s3_post_$mux_Y_B) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
     },
     "P24": {
         "top": "bz_pc_sym",
