@@ -48,6 +48,11 @@ WRAPPER = "bz_proof_wrapper"
 # The bare flip-flop of a register with an asynchronous reset gets a derived
 # name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
 # register's own name. Look it up in the gold netlist of the proof.
+# Bare flip-flops of the antennas unit's beat control stages 0 to 9
+ANT_BC = (["u_bz_pc_ant.ant_rec_zero_q_$sdff_D_Q", "u_bz_pc_ant.ant_bc_q[0]_$sdff_D_Q",
+           "u_bz_pc_ant.ant_bc_q[2]_$mux_Y_B"] +
+          [f"u_bz_pc_ant.ant_bc_q[{stage - 1}]_$sdff_D_Q" for stage in range(3, 9)] +
+          ["u_bz_pc_ant.ant_bc_q[9]_$mux_Y_B"])
 PROOFS = {
     "M05": {
         "top": "bz_chan",
@@ -173,13 +178,12 @@ PROOFS = {
         "hidden": ["sym_u_block"],
         "within": "rtl/pc/bz_pc_top.v",
         # The bare flip-flops of the state and of the beat valids are named
-        # after the logic they feed, and synthesis keeps the output FIFO's
-        # input fields of the last control stage apart (fifo_in_data)
+        # after the logic they feed. Those of the beat control stages are
+        # named after their own source, so ANT_BC gives each stage's name.
         "free": ["u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B"] +
                 [f"u_bz_pc_sym.u_cq.mem_q[{entry}]" for entry in range(4)] +
-                ["u_bz_pc_ant.ant_rec_blk_q"] +
-                [f"u_bz_pc_ant.ant_bc_q[{stage}]" for stage in range(10)] +
-                ["u_bz_pc_ant.u_out_ctl.fifo_in_data"],
+                ["u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B"] +
+                [ANT_BC[stage] for stage in range(10)],
         # The block index differs only until the first accepted block, and
         # only in what a release marker carries: SYM_DATA (3) and SYM_PAD (4)
         # are entered through an accept, which loads the index. A control
@@ -193,14 +197,11 @@ PROOFS = {
             [f"((G(u_bz_pc_sym.u_cq.mem_q[{entry}]) ^ M(u_bz_pc_sym.u_cq.mem_q[{entry}])) & ~23'h078000) == 23'd0 && "
              f"(G(u_bz_pc_sym.u_cq.mem_q[{entry}]) == M(u_bz_pc_sym.u_cq.mem_q[{entry}]) || "
              f"G(u_bz_pc_sym.u_cq.mem_q[{entry}])[22])" for entry in range(4)] +
-            ["(G(u_bz_pc_ant.ant_rec_blk_q) == M(u_bz_pc_ant.ant_rec_blk_q) || "
+            ["(G(u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B) == M(u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B) || "
              "G(u_bz_pc_ant.ant_rec_rel_q_$mux_Y_B) || !G(u_bz_pc_ant.ant_rec_valid_q_$mux_Y_B))"] +
-            [f"((G(u_bz_pc_ant.ant_bc_q[{stage}]) ^ M(u_bz_pc_ant.ant_bc_q[{stage}])) & ~18'h00f00) == 18'd0 && "
-             f"(G(u_bz_pc_ant.ant_bc_q[{stage}]) == M(u_bz_pc_ant.ant_bc_q[{stage}]) || "
-             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)] +
-            ["((G(u_bz_pc_ant.u_out_ctl.fifo_in_data) ^ M(u_bz_pc_ant.u_out_ctl.fifo_in_data)) & ~10'h00f) == 10'd0 && "
-             "(G(u_bz_pc_ant.u_out_ctl.fifo_in_data) == M(u_bz_pc_ant.u_out_ctl.fifo_in_data) || "
-             "!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[9])"]),
+            [f"((G({ANT_BC[stage]}) ^ M({ANT_BC[stage]})) & ~18'h00f00) == 18'd0 && "
+             f"(G({ANT_BC[stage]}) == M({ANT_BC[stage]}) || "
+             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)]),
     },
     "M19": {
         "top": "bz_solver",
