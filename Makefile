@@ -82,8 +82,8 @@ include dv/cov/pc_cov.mk
 coverage: | coverage-ce coverage-pc
 
 # A quick subset of the top-level runs, for the mutants
-QUICK_RUNS := smoke@random@1 mixed@random@1 multipass@freeze@3 mod_n128@random@1 \
-	slot_switch@random@6@reset mask_zero@random@1 err_desc@random@1 \
+QUICK_RUNS := smoke@random@1 smoke@random@1@short2 mixed@random@1 multipass@freeze@3 \
+	mod_n128@random@1 slot_switch@random@6@reset mask_zero@random@1 err_desc@random@1 \
 	err_ant_tlast@random@1 err_ant_tags@random@1 err_chn_length@random@1 err_chn_ahead@random@1
 
 .PHONY: test-top-quick

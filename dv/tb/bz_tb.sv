@@ -177,6 +177,7 @@ module bz_tb;
   int           max_latency = 0;
   int           max_ant_stall = -1;
   int           cycle_limit = 0;
+  int           power_reset_edges = 0;
 
   // case files
   logic  [31:0] desc_size           [ $];
@@ -196,6 +197,7 @@ module bz_tb;
   int           queue_level = 0;
   bit           case_done = 0;
   bit           probe_done = 0;
+  int           reset_low_edges = 0;
 
   // Every check has a name, so a known failure can be matched to the one
   // check it is listed for.
@@ -665,6 +667,23 @@ module bz_tb;
              case_name);
   endtask
 
+  // Rising edges that sampled rst_n low since its last fall
+  always @(posedge clk) reset_low_edges <= rst_n ? 0 : reset_low_edges + 1;
+
+  // A short power-up reset holds rst_n low across exactly that many rising
+  // edges, counted from its fall, and releases it just after the last one.
+  task automatic release_short_reset();
+    wait (reset_low_edges >= power_reset_edges);
+    #0.3 rst_n = 1'b1;
+    check("reset", reset_low_edges == power_reset_edges, $sformatf(
+          "power-up reset held low across %0d rising edges instead of %0d",
+          reset_low_edges,
+          power_reset_edges
+          ));
+    $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
+             reset_low_edges);
+  endtask
+
   // Waits for every stream to be busy with descriptors queued, then resets.
   // Where the case never gets there, the reset falls at the first LLR beat.
   task automatic cut_by_reset();
@@ -729,6 +748,7 @@ module bz_tb;
     void'($value$plusargs("max_latency=%d", max_latency));
     void'($value$plusargs("max_ant_stall=%d", max_ant_stall));
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     reset_test = $test$plusargs("reset_test");
     ant_spread = $test$plusargs("ant_spread");
     if (sink_mode == "ready") ready_pct = 100;
@@ -757,8 +777,12 @@ module bz_tb;
     u_ant.enable = 1;
     u_chn.enable = 1;
 
-    repeat (10) @(posedge clk);
-    release_reset();
+    if (power_reset_edges > 0) begin
+      release_short_reset();
+    end else begin
+      repeat (10) @(posedge clk);
+      release_reset();
+    end
     u_mon.watchdog_armed = 1;
 
     if (reset_test) begin

@@ -9,14 +9,21 @@ TB_MODEL_SRC := $(wildcard dv/model/gen.py dv/model/bzmodel/*.py)
 
 # Every case of the central build (the dist_ cases are the distributed
 # build's) runs once with a random sink. The extra runs add an always-ready
-# sink, mid-pass freezes and resets in mid-traffic. A run is CASE@SINK@SEED,
-# with @reset for a reset test.
+# sink, mid-pass freezes, resets in mid-traffic and short power-up resets. A
+# run is CASE@SINK@SEED, with @reset for a reset test or @shortE for a
+# power-up reset held low across only E rising edges.
 ifndef TOP_CASES
 TOP_CASES := $(filter-out dist_%,$(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json)))))
 endif
 TOP_SEED ?= 1
 TOP_EXTRA_RUNS ?= smoke@ready@2 multipass@freeze@3 mod_n128@freeze@4 mixed@ready@5 \
-	slot_switch@random@6@reset mod_n64@freeze@7@reset
+	slot_switch@random@6@reset mod_n64@freeze@7@reset $(TOP_SHORT_RESET_RUNS)
+
+# Two and three edges are the shortest resets the interface allows. Each
+# length starts from eight random states of its own, because a control flop
+# left out of the reset shows only from some of them.
+TOP_SHORT_RESET_RUNS ?= $(foreach s,1 2 3 4 5 6 7 8,smoke@random@$(s)@short2) \
+	$(foreach s,9 10 11 12 13 14 15 16,smoke@random@$(s)@short3)
 TOP_RUNS ?= $(foreach c,$(TOP_CASES),$(c)@$(or $(TB_SINK_$(c)),random)@$(TOP_SEED)) \
 	$(foreach r,$(TOP_EXTRA_RUNS),$(if $(filter $(firstword $(subst @, ,$(r))),$(TOP_CASES)),$(r)))
 
@@ -54,7 +61,8 @@ tb_mode = $(word 4,$(subst @, ,$*))
 tb_cycle_limit = $$($(PYTHON) -c "import json; print(int(json.load(open('$(TB_CASES_DIR)/$(tb_case)/meta.json')).get('cycle_limit', 0)))" 2>/dev/null || echo 0)
 
 tb_run_args = +case_dir=$(TB_CASES_DIR)/$(tb_case) +case=$(tb_case) +sink=$(tb_sink) \
-	+seed=$(tb_seed) $(if $(filter reset,$(tb_mode)),+reset_test) $(TB_ARGS_$(tb_case)) \
+	+seed=$(tb_seed) $(if $(filter reset,$(tb_mode)),+reset_test) \
+	$(if $(filter short%,$(tb_mode)),+power_reset_edges=$(patsubst short%,%,$(tb_mode))) $(TB_ARGS_$(tb_case)) \
 	+cycle_limit=$(tb_cycle_limit)
 
 # One simulation, from a random initial state. The run passes when the
