@@ -56,8 +56,7 @@ $(COV_BUILD)/dist-runs/%.dat: $(COV_BUILD)/dist/Vbz_tbd cov-force | $(DIST_STAMP
 	@rm -f $@
 	@name=$(call dist_case,$*); \
 	if [ -f $(DIST_BUILD)/gen/$$name.stamp ] && \
-	  $< +verilator+seed+$(DIST_SEED) $(COV_RUN_FLAGS) +case_dir=$(DIST_CASES_DIR)/$$name +case=$$name \
-	    +seed=$(DIST_SEED) $(if $(findstring @reset,$*),+reset_test) $(DIST_ARGS_$(call dist_case,$*)) \
+	  $< +verilator+seed+$(call dist_seed,$*) $(COV_RUN_FLAGS) $(call dist_run_args,$*) \
 	    +verilator+coverage+file+$@ \
 	  > $(@:.dat=.log) 2>&1 && $(call COV_RUN_OK,$(@:.dat=.log),$$name); \
 	then echo PASS > $(@:.dat=.result); else echo FAIL > $(@:.dat=.result); fi; \

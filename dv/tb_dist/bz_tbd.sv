@@ -179,6 +179,7 @@ module bz_tbd;
   int           ru_span_limit = 0;
   bit           reset_test = 0;
   int           reset_wait = 200000;
+  int           power_reset_edges = 0;
   string        ru_pace = "";
   int           ru_lead = -1;
   int           max_latency = 0;
@@ -920,6 +921,10 @@ module bz_tbd;
     end
   end
 
+  // Rising edges that sampled rst_n low since its last fall
+  int reset_low_edges = 0;
+  always @(posedge clk) reset_low_edges <= rst_n ? 0 : reset_low_edges + 1;
+
   initial begin
     // From a random start a flop whose asynchronous reset input is already low
     // sees no falling edge, so the assertions wait for the first clock edge.
@@ -935,6 +940,7 @@ module bz_tbd;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     if (sink_mode == "ready") ready_pct = 100;
     reset_test = $test$plusargs("reset_test");
     void'($value$plusargs("max_errors=%d", u_sb.max_errors));
@@ -974,9 +980,23 @@ module bz_tbd;
     u_sink.configure(sink_mode, ready_pct, 0, 1, seed * 11 + 5);
     bz_tbd_pkg::clear();
 
-    repeat (10) @(posedge clk);
-    @(posedge clk);
-    #0.3 rst_n = 1'b1;
+    // A short power-up reset holds rst_n low across exactly that many rising
+    // edges, counted from its fall, and releases it just after the last one.
+    if (power_reset_edges > 0) begin
+      wait (reset_low_edges >= power_reset_edges);
+      #0.3 rst_n = 1'b1;
+      check(reset_low_edges == power_reset_edges, $sformatf(
+            "power-up reset held low across %0d rising edges instead of %0d",
+            reset_low_edges,
+            power_reset_edges
+            ));
+      $display("[tbd] case %s: power-up reset held low across %0d rising edges", case_name,
+               reset_low_edges);
+    end else begin
+      repeat (10) @(posedge clk);
+      @(posedge clk);
+      #0.3 rst_n = 1'b1;
+    end
 
     if (reset_test) begin
       fork : first_run
