@@ -38,10 +38,12 @@ A top-level case is a JSON file in ``dv/tests/cases``. The model turns it into
 stream files and expected results, and the testbench plays the streams, pushes
 the descriptors over APB and compares every LLR beat, status read and counter.
 A top-level run is named ``CASE@SINK@SEED``, with ``@reset`` for a run that
-also resets the block in mid-traffic. The LLR sink is ``random`` (random
-backpressure), ``ready`` (always ready) or ``freeze`` (long stalls that freeze
-a pass midway). Every case runs with a random sink and a random initial state,
-and ``make test-top`` adds the extra runs of ``TOP_EXTRA_RUNS``.
+also resets the block in mid-traffic and ``@short2`` or ``@short3`` for a run
+whose power-up reset is held for only two or three rising edges. The LLR sink
+is ``random`` (random backpressure), ``ready`` (always ready) or ``freeze``
+(long stalls that freeze a pass midway). Every case runs with a random sink
+and a random initial state, and ``make test-top`` adds the extra runs of
+``TOP_EXTRA_RUNS``.
 
 Every check of the testbench has a name (``backpressure``, ``latency``,
 ``counters`` and so on), which its error message carries. At the end of a
@@ -182,6 +184,10 @@ full-scale inactive users                       ``inactive_full``
 reset in mid-traffic, access right after reset  ``slot_switch@random@6@reset``,
                                                 ``mod_n64@freeze@7@reset``, ``dist_skew@reset``,
                                                 ``dist_drop_g@reset``
+shortest power-up reset from a random state     ``smoke@random@S@short2``,
+                                                ``smoke@random@S@short3``,
+                                                ``dist_smoke@short2@S``,
+                                                ``dist_smoke@short3@S``
 =============================================== ===================================================
 
 The combiner's progress bounds are checked at the ports, where an erase shows
@@ -202,6 +208,29 @@ together. The fallback then starts the timer, the next frame must be erased
 ``18N + 1 + LATE_TIMEOUT`` to ``8 + 18N + 1 + LATE_TIMEOUT + 3`` cycles after
 the G frame, the fourth
 unit is marked absent as well, and every queued frame is erased at once.
+
+Short power-up reset
+--------------------
+
+A control flop that is left out of the reset usually takes a defined value
+during a long reset, once the reset flops that feed it have been clocked
+through. After a reset of only a few edges it can still hold its random
+power-up value. The short-reset runs drop ``rst_n`` at the start of the
+simulation, hold it low across exactly two or three rising edges of ``clk``
+and release it just after the last one. The testbench counts those edges and
+fails the run if the count is not the one asked for. The case then runs as
+usual against the model, with every bound checker on.
+
+Each length runs from eight random starting states, because such a flop shows
+only from some of them. The central build runs ``smoke`` with seeds 1 to 8 for
+two edges and 9 to 16 for three (``TOP_SHORT_RESET_RUNS``). The distributed
+build does the same with ``dist_smoke``, one fault-free slot of two N = 64
+blocks (``DIST_SHORT_RESET_RUNS``). The 32 runs take about two minutes at
+``-j2``, and ``make test-top-quick`` includes ``smoke@random@1@short2``.
+
+The interface requires ``rst_n`` to be held low for at least two rising edges,
+so a pulse across one edge is not run. Once the synchronizer samples both
+edges, such a pulse may not reset the block at all.
 
 Cover points
 ------------
