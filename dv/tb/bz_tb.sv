@@ -627,9 +627,11 @@ module bz_tb;
   endtask
 
   // Release rst_n just after an edge, so the setup phase and the first beats
-  // fill the first cycle out of reset.
-  task automatic release_reset();
-    @(posedge clk);
+  // fill the first cycle out of reset. A short power-up reset is released
+  // just after the edge that samples rst_n low for the given count of edges.
+  task automatic release_reset(input int edges = 0);
+    if (edges > 0) wait (reset_low_edges >= edges);
+    else @(posedge clk);
     #0.3 rst_n = 1'b1;
   endtask
 
@@ -669,20 +671,6 @@ module bz_tb;
 
   // Rising edges that sampled rst_n low since its last fall
   always @(posedge clk) reset_low_edges <= rst_n ? 0 : reset_low_edges + 1;
-
-  // A short power-up reset holds rst_n low across exactly that many rising
-  // edges, counted from its fall, and releases it just after the last one.
-  task automatic release_short_reset();
-    wait (reset_low_edges >= power_reset_edges);
-    #0.3 rst_n = 1'b1;
-    check("reset", reset_low_edges == power_reset_edges, $sformatf(
-          "power-up reset held low across %0d rising edges instead of %0d",
-          reset_low_edges,
-          power_reset_edges
-          ));
-    $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
-             reset_low_edges);
-  endtask
 
   // Waits for every stream to be busy with descriptors queued, then resets.
   // Where the case never gets there, the reset falls at the first LLR beat.
@@ -778,7 +766,14 @@ module bz_tb;
     u_chn.enable = 1;
 
     if (power_reset_edges > 0) begin
-      release_short_reset();
+      release_reset(power_reset_edges);
+      check("reset", reset_low_edges == power_reset_edges, $sformatf(
+            "power-up reset held low across %0d rising edges instead of %0d",
+            reset_low_edges,
+            power_reset_edges
+            ));
+      $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
+               reset_low_edges);
     end else begin
       repeat (10) @(posedge clk);
       release_reset();

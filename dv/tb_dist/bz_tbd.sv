@@ -984,7 +984,12 @@ module bz_tbd;
     // edges, counted from its fall, and releases it just after the last one.
     if (power_reset_edges > 0) begin
       wait (reset_low_edges >= power_reset_edges);
-      #0.3 rst_n = 1'b1;
+    end else begin
+      repeat (10) @(posedge clk);
+      @(posedge clk);
+    end
+    #0.3 rst_n = 1'b1;
+    if (power_reset_edges > 0) begin
       check(reset_low_edges == power_reset_edges, $sformatf(
             "power-up reset held low across %0d rising edges instead of %0d",
             reset_low_edges,
@@ -992,10 +997,6 @@ module bz_tbd;
             ));
       $display("[tbd] case %s: power-up reset held low across %0d rising edges", case_name,
                reset_low_edges);
-    end else begin
-      repeat (10) @(posedge clk);
-      @(posedge clk);
-      #0.3 rst_n = 1'b1;
     end
 
     if (reset_test) begin
