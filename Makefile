@@ -94,7 +94,8 @@ test-top-quick:
 CE_QUICK_RUNS := smoke@1 fields@1 threshold@1 est_sat@1 weak_user@1 delay_edge@1 \
 	back_to_back@1 sink_hold@1 status_full@1 desc_refused@1 reset_mid@1 \
 	pil_early_tlast@1 pil_missing_tlast@1 pil_b_without_a@1 pil_a_again@1 \
-	pil_block2@1 pil_tag_behind@1 pil_tag_ahead@1 pil_skip_bad_a@1 random_1@1
+	pil_block2@1 pil_tag_behind@1 pil_tag_ahead@1 pil_skip_bad_a@1 random_1@1 \
+	reset_short_1@1 reset_short_2@1
 
 .PHONY: test-ce-quick
 test-ce-quick:
@@ -103,7 +104,7 @@ test-ce-quick:
 # A quick subset of the precoder's top-level runs, for its mutants
 PC_QUICK_RUNS := every_n@1 mask_change@1 alpha_zero@1 limits_close@1 limits_commit@1 chn_short@1 \
 	chn_tags@1 sym_blocks@1 sym_tags@1 early_end_held@1 status_full@1 desc_refused@1 regs@1 \
-	reset_mid@1 out_sat@1 mixed@1
+	reset_mid@1 out_sat@1 mixed@1 chn_ahead_4@1 chn_ahead_5@1 chn_ahead_6@1 reset_short_1@1 reset_short_2@1
 
 .PHONY: test-pc-quick
 test-pc-quick:
