@@ -225,7 +225,7 @@ Each length runs from eight random starting states, because such a flop shows
 only from some of them. The central build runs ``smoke`` with seeds 1 to 8 for
 two edges and 9 to 16 for three (``TOP_SHORT_RESET_RUNS``). The distributed
 build does the same with ``dist_smoke``, one fault-free slot of two N = 64
-blocks (``DIST_SHORT_RESET_RUNS``). The 32 runs take about two minutes at
+blocks (``DIST_SHORT_RESET_RUNS``). The 32 runs take a few minutes at
 ``-j2``, and ``make test-top-quick`` includes ``smoke@random@1@short2``.
 
 The interface requires ``rst_n`` to be held low for at least two rising edges,
