@@ -191,6 +191,7 @@ module bz_tb;
   int           max_latency = 0;
   int           max_ant_stall = -1;
   int           cycle_limit = 0;
+  int           power_reset_edges = 0;
 
   // case files
   logic  [31:0] desc_size           [ $];
@@ -210,6 +211,7 @@ module bz_tb;
   int           queue_level = 0;
   bit           case_done = 0;
   bit           probe_done = 0;
+  int           reset_low_edges = 0;
 
   // Every check has a name, so a known failure can be matched to the one
   // check it is listed for.
@@ -639,9 +641,11 @@ module bz_tb;
   endtask
 
   // Release rst_n just after an edge, so the setup phase and the first beats
-  // fill the first cycle out of reset.
-  task automatic release_reset();
-    @(posedge clk);
+  // fill the first cycle out of reset. A short power-up reset is released
+  // just after the edge that samples rst_n low for the given count of edges.
+  task automatic release_reset(input int edges = 0);
+    if (edges > 0) wait (reset_low_edges >= edges);
+    else @(posedge clk);
     #0.3 rst_n = 1'b1;
     source_rst_n = 1'b1;
   endtask
@@ -679,6 +683,9 @@ module bz_tb;
     $display("[tb] case %s: reset release probed, first access completed at the edge after R",
              case_name);
   endtask
+
+  // Rising edges that sampled rst_n low since its last fall
+  always @(posedge clk) reset_low_edges <= rst_n ? 0 : reset_low_edges + 1;
 
   // Waits for every stream to be busy with descriptors queued, then resets.
   // Where the case never gets there, the reset falls at the first LLR beat.
@@ -748,6 +755,7 @@ module bz_tb;
     void'($value$plusargs("max_latency=%d", max_latency));
     void'($value$plusargs("max_ant_stall=%d", max_ant_stall));
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     reset_test = $test$plusargs("reset_test");
     u_reset_mon.block_name = "bz_central_top";
     u_reset_mon.armed = reset_test;
@@ -778,8 +786,19 @@ module bz_tb;
     u_ant.enable = 1;
     u_chn.enable = 1;
 
-    repeat (10) @(posedge clk);
-    release_reset();
+    if (power_reset_edges > 0) begin
+      release_reset(power_reset_edges);
+      check("reset", reset_low_edges == power_reset_edges, $sformatf(
+            "power-up reset held low across %0d rising edges instead of %0d",
+            reset_low_edges,
+            power_reset_edges
+            ));
+      $display("[tb] case %s: power-up reset held low across %0d rising edges", case_name,
+               reset_low_edges);
+    end else begin
+      repeat (10) @(posedge clk);
+      release_reset();
+    end
     u_mon.watchdog_armed = 1;
 
     if (reset_test) begin
