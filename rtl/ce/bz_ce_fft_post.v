@@ -121,7 +121,6 @@ module bz_ce_fft_post (
 
       bz_xf_twiddle_rom u_rom (
           .clk       (clk),
-          .rst_n     (rst_n),
           .rom_enable(1'b1),
           .rom_addr  (fft_post_addr_s1),
           .rom_data  (fft_post_w_s2)

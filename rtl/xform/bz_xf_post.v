@@ -110,7 +110,6 @@ module bz_xf_post (
     if (HAS_TW != 0) begin : g_rom
       bz_xf_twiddle_rom u_rom (
           .clk       (clk),
-          .rst_n     (rst_n),
           .rom_enable(xf_post_enable && xf_post_in_live && xf_post_tw),
           .rom_addr  (xf_post_tw_addr),
           .rom_data  (xf_post_w_t1)
