@@ -170,14 +170,14 @@ PROOFS = {
         # (output low, first flop high) only after another reset step. That
         # part holds from the first edge with the reset input low, which
         # leaves the first flop low.
-        "relation": "(G(unit_rst_n) || !G(u_rst_sync.rst_meta_q) || G(u_unit.s1_post) == 3'd0) && "
+        "relation": "(G(unit_rst_n) || !G(u_rst_sync.rst_meta_q) || G(u_unit.s1_post_$mux_Y_B) == 3'd0) && "
                     "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
-                    "G(u_unit.s1_post) == 3'd0 && "
-                    "(G(u_unit.s2_post) == 3'd0 || !G(unit_rst_n) || !G(u_rst_sync.rst_meta_q)))) && "
+                    "G(u_unit.s1_post_$mux_Y_B) == 3'd0 && "
+                    "(G(u_unit.s1_post_$sdff_D_Q) == 3'd0 || !G(unit_rst_n) || !G(u_rst_sync.rst_meta_q)))) && "
                     "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
-                    "(G(u_unit.s3_post) == 3'd0 || !G(unit_rst_n))))",
+                    "(G(u_unit.s3_post_$mux_Y_B) == 3'd0 || !G(unit_rst_n))))",
     },
     "P24": {
         "top": "bz_pc_sym",
