@@ -459,3 +459,106 @@ faults were found and fixed in the plan before its RTL was written.
      - ``make measure-pc-perf`` line-rate runs at each N with six-block
        slots, and the run with N growing and shrinking, which checks the
        gap against the interface's figure and that nothing is lost.
+
+Reset and stream faults
+-----------------------
+
+These cases were worked through the released RTL, its constraints and its
+layout reports after the design was complete. Each changed the design or the
+sign-off, and the fix was reviewed against the same case before it was
+merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 28 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Distributed build, slots A (3 blocks) and B queued. Before A's G
+       frame, radio unit 2 sends a two-beat z frame tagged B with block
+       index 7. The lane took the header as a later frame, so unit 2 counted
+       as having missed every frame of A and B, and all five blocks left
+       erased with RU_LATE[2] = 5.
+     - high
+     - The control unit exports the block count of every queued slot, and
+       the lane checks a z header's block index against the slot its tag
+       names before the header can count as a later frame. A bad index is a
+       framing error of that unit and erases nothing.
+     - ``dist_bad_index_now``, ``dist_bad_index_later``,
+       ``dist_bad_index_stale`` and the combiner checker's ``a_bad_block``.
+   * - 2
+     - Distributed build, LATE_TIMEOUT 300, slots A, B and C queued. Unit 0
+       alone sends A's G frame, so every unit ends up marked absent. From
+       then on every awaited frame was erased at once, and B and C were lost
+       although all four units sent them on time.
+     - high
+     - With all four units absent the awaited frame waits for a header, and
+       the first header clears every absent mark, so the frame is timed with
+       LATE_TIMEOUT for every unit. The timer's start and the progress bound
+       count exactly one present unit, not at most one.
+     - ``dist_all_absent``, ``dist_all_absent_gap``,
+       ``dist_all_absent_skew``, ``dist_all_absent_one_back``,
+       ``dist_three_absent_flush``, the checker's ``a_wait_present`` and
+       ``a_absent_return``, and ``bz_comb@progress``.
+   * - 3
+     - Precoder, four descriptors queued and none taken, then a channel
+       packet tagged 5. The loader started its skip only once the packet's
+       own descriptor was queued, which a full queue never allows, so the
+       block hung with every push refused.
+     - critical
+     - A packet that is ahead starts the skip at once. The queued slots in
+       front are erased as they reach the head, which frees the queue, and
+       the packet then waits for its own descriptor.
+     - Precoder cases ``chn_ahead_4``, ``chn_ahead_5`` and ``chn_ahead_6``,
+       and the model test of a packet ahead of a full queue.
+   * - 4
+     - Estimator, random power-up state, ``rst_n`` low across one or two
+       edges. The DFT's first and keep flags had no reset, so random first
+       flags reached the lanes and a lane checker fired after the release.
+     - medium
+     - Every control register that rides beside an unreset data pipeline
+       (valid, first, last, keep, tags, indexes, selects and slot records)
+       takes the reset in every unit of the three blocks. Data words stay
+       unreset.
+     - ``reset_short_1`` and ``reset_short_2`` of the estimator and
+       precoder testbenches from eight starting states each, and the
+       detector's ``smoke@random@N@short2`` and ``@short3`` runs and
+       ``dist_smoke@shortE@N`` runs, sixteen in each build.
+   * - 5
+     - The estimator feeds the precoder, and the precoder's ``rst_n`` falls
+       20 ps before a clock edge. The internal reset cleared asynchronously,
+       so ``s_chn_tready`` fell inside the estimator's setup window, and the
+       estimator's FIFO pointer and its TVALID could disagree about the
+       beat. The same held at every stream port and at PREADY.
+     - high
+     - The reset synchronizer samples ``rst_n`` at both edges, so the
+       internal reset asserts and releases just after a clock edge, and
+       every port opens from a flop of its own one edge after the release.
+       No unit has a path from its reset to an output port.
+     - The port timing monitor of every reset run (``CASE@reset`` of both
+       detector builds, ``reset_mid`` of the estimator and precoder), which
+       fails a run when a port output changes between edges, and the P12
+       mutant proof with the two-edge reset.
+   * - 6
+     - Every unit layout false-pathed ``rst_n``, which inside a unit is the
+       synchronizer's output, so no recovery or removal check and no path
+       from the reset was timed, and ``pready = rst_n`` passed untimed.
+     - high
+     - A unit's ``rst_n`` is timed as a synchronous input. Only the arc into
+       the synchronizer's first flop at a top is false. The layout verdict
+       includes recovery and removal slack at both corners.
+     - ``make pnr-UNIT`` for every unit, whose check reads the recovery and
+       removal figures and the count of timed pins.
+   * - 7
+     - The solver's columns 1 to 7 hold gamma-term and squaring logic that
+       column 0 does not, and only column 0 was laid out. The budget check
+       passed a connection whose side had no timed path.
+     - medium
+     - Column 7 is laid out too, each column's ports are timed from the
+       laid-out columns with the same logic, and a receiving port without a
+       timed path fails the budget check.
+     - ``make pnr-sol_col7`` and ``make budget-check``.
