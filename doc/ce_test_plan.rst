@@ -98,7 +98,9 @@ after the first or the second rising edge. Nothing else happens before the
 release, and one normal slot follows it. Every bound checker is active from
 the first edge on, and none may fire. A flop that relies on its initial value
 or on a long reset shows only on some starting states, so both cases also run
-from seeds 2 to 8.
+from seeds 2 to 8. The one-edge reset is shorter than the two edges the
+interface asks for and is kept as the harder case, because the synchronizer
+still asserts the internal reset for one cycle after it.
 
 Runs
 ----

@@ -141,7 +141,9 @@ reset_mid            reset in mid-slot, in a cycle in which a channel or
                      then an APB access and a beat on each stream in the
                      first cycle after reset ends
 reset_short_1, _2    power-up reset held low across one or two rising edges,
-                     then one slot, from eight starting states each
+                     then one slot, from eight starting states each (one
+                     edge is below the interface's minimum and is kept as
+                     the harder case)
 mixed                random slots drawn on the seed
 mixed_long           sixteen random slots at every N with up to six blocks,
                      limits spread over 10 dB, three descriptors ahead

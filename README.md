@@ -54,7 +54,13 @@ power limits (`bz_pc_top`, see Downlink precoder).
   and distributed (`bz_distributed_top`, four 16-antenna radio units, no H).
   The radio units' G and z frames carry one exponent per subcarrier, and a
   unit that is late, skips frames or never sends erases only what it misses
-  within a stated progress bound.
+  within a stated progress bound. When every unit has dropped out, the
+  combiner waits for the first header and then times all four afresh.
+- One asynchronous reset input, sampled at both edges by the synchronizer in
+  each top. The internal reset changes just after a clock edge and every
+  port opens from a flop one edge later, so a block reset alone never moves
+  a handshake between edges for a running neighbour. The estimator and the
+  precoder work the same way.
 
 The specification is in `doc/`: `interface.rst` (ports, streams, registers,
 reset), `design.rst` (number formats and arithmetic), `microarchitecture.rst`
