@@ -249,7 +249,9 @@ same port delays as any other input. The recovery and removal checks at the
 unit's asynchronous set and clear pins are then timed like setup and hold,
 and the layout buffers and repairs the reset net like a data net. Only at a
 top is `rst_n` the board's reset, and there the one exception in
-`syn/bz.sdc` covers the arc into the synchronizer's first flop. The sign-off
+`syn/bz.sdc` covers the arc into the synchronizer's first flop. The budget
+check leaves `rst_n` out because the synchronizer has no layout, so the top's
+reset net must reach every unit within the 945 ps of its input delay. The sign-off
 report gives the worst recovery and removal slack at both corners, for all
 paths and between registers alone. It also counts the set and clear pins
 that are not tied off and the checks on them, because an empty report would
