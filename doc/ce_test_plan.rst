@@ -66,17 +66,41 @@ Reset in mid-traffic
 --------------------
 
 A ``reset`` line drops ``rst_n`` between two clock edges, at 0.4, 0.9 or 1.6 ns
-after the edge as the seed picks, and holds it low for 4 to 7 edges. The
-testbench checks 0.1 ns later that ``pready``, ``s_pil_tready``,
-``m_chn_tvalid`` and ``irq`` are already low, and moves the scoreboard to the
-next part of ``chn.txt`` and ``status.txt``. It releases ``rst_n`` 0.3 ns
-after an edge (call it edge 0, so R is edge 2). Then, 0, 1 or 2 edges after
-the release (the seed modulo 3), it offers the first beat of the script's next
-``pkt`` and starts an APB read of ID in the same cycle. The read must return
-0x43450100 without PSLVERR and complete exactly at edge ``max(3, start + 2)``,
-that is, extended over R when it starts before R and without a wait state
-after. The pilot beat must be held until the block takes it, and the rest of
-the case must match the model.
+after the edge as the seed picks, and holds it low for 4 to 7 edges. A
+``pkt`` line just before the ``reset`` is cut by it half way, so pilot beats
+still move when ``rst_n`` falls. The pilot source keeps offering beats until
+edge A (the second edge that samples ``rst_n`` low). Just after A the
+testbench checks that ``pready``, ``s_pil_tready``, ``m_chn_tvalid`` and
+``irq`` are low, and moves the scoreboard to the next part of ``chn.txt`` and
+``status.txt``. It releases ``rst_n`` 0.3 ns after an edge (call it edge 0,
+so R is edge 3). Then, 0, 1 or 2 edges after the release (the seed modulo 3),
+it offers the first beat of the script's next ``pkt`` and starts an APB read
+of ID in the same cycle. The read must return 0x43450100 without PSLVERR and
+complete exactly at edge ``max(4, start + 2)``, that is, extended over R when
+it starts before R and without a wait state after. The pilot beat must be
+held until the block takes it, and the rest of the case must match the model.
+
+The detector's reset monitor runs in every case with a ``reset`` line. It
+fails the run when ``pready``, ``pslverr``, ``irq``, ``s_pil_tready`` or
+``m_chn_tvalid`` changes between clock edges, when any of them but
+``pslverr`` is high from the edge after A up to R, when ``pready`` is low
+after R, or when ``s_pil_tready`` is low at the edge after R, where the input
+buffer is empty. The detector's test plan (section Reset runs) gives the
+details.
+
+Short power-up reset
+--------------------
+
+Every other case holds the power-up reset low across twelve rising edges. The
+cases ``reset_short_1`` and ``reset_short_2`` set ``power_reset_edges``, so
+the testbench drops ``rst_n`` 0.1 ns after time zero and releases it 0.3 ns
+after the first or the second rising edge. Nothing else happens before the
+release, and one normal slot follows it. Every bound checker is active from
+the first edge on, and none may fire. A flop that relies on its initial value
+or on a long reset shows only on some starting states, so both cases also run
+from seeds 2 to 8. The one-edge reset is shorter than the two edges the
+interface asks for and is kept as the harder case, because the synchronizer
+still asserts the internal reset for one cycle after it.
 
 Runs
 ----
@@ -85,8 +109,8 @@ Runs
 each once from a random initial state with the sink of its ``meta.json``. A
 run is named ``CASE@SEED``, or ``CASE@SEED@SINK`` when the sink is forced. The
 extra runs of ``CE_EXTRA_RUNS`` in ``dv/ce_tb/tb.mk`` repeat some cases with
-the other sink and other seeds, and take ``reset_mid`` through all three
-release offsets. Every run leaves ``build/ce_tb/runs/RUN.log`` and
+the other sink and other seeds, take ``reset_mid`` through all three
+release offsets and the short power-up resets through eight seeds. Every run leaves ``build/ce_tb/runs/RUN.log`` and
 ``RUN.result``, and the target fails when any run fails.
 ``make test-ce-top-verilator`` runs the same on a Verilator build, which is
 the one that measures coverage.
@@ -145,6 +169,8 @@ sink_hold            sink held through a whole output phase while two more
                      slots' pilots arrive
 reset_mid            reset with a slot's pilots and two slots' outputs in
                      flight, then a new run from tag 0
+reset_short_1, _2    power-up reset held low across one or two rising edges
+                     from a random state, then one slot
 random_1             random legal slots at N = 64
 random_2             random legal slots at N = 64 and 128, random sink
 random_3             random legal slots at every N
@@ -153,14 +179,17 @@ random_3             random legal slots at every N
 Checker
 -------
 
-``dv/checkers/bz_ce_top_chk.sv`` is bound to ``bz_ce_top`` and models the
-internal reset with two flip-flops on ``rst_n``. Its assertions are:
+``dv/checkers/bz_ce_top_chk.sv`` is bound to ``bz_ce_top``. It rebuilds the
+synchronizer's two flip-flops on ``rst_n``, and a third flip-flop, set one edge
+after their release, marks edge R. Its assertions are:
 
 ======================== ======================================================
 Assertion                Rule
 ======================== ======================================================
-a_quiet_in_reset         before R: pready, s_pil_tready, m_chn_tvalid, irq low
-a_no_transfer_in_reset   before R: no pilot beat, channel beat or APB transfer
+a_quiet_in_reset         from the edge after A up to R: pready, s_pil_tready,
+                         m_chn_tvalid, irq low
+a_no_transfer_in_reset   from the edge after A up to R: no pilot beat, channel
+                         beat or APB transfer
 a_outputs_known          after R: no X on pready, irq, s_pil_tready,
                          m_chn_tvalid
 a_no_wait_states         after R: pready high

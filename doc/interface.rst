@@ -129,13 +129,22 @@ When ``T'`` is ahead, the skipped blocks are the rest of slot ``T`` and every
 block of the slots between. A packet that is ahead and then also has the wrong
 length counts once for each, so ERR_ANT grows by 2. The same holds for the
 channel stream and ERR_CHAN. A packet for a slot whose descriptor is not yet
-queued waits (TREADY low) until it is.
+queued waits (TREADY low) until it is. When its tag is ahead by more than the
+queue holds, the queue can be full, so the queued slots in front of it are
+erased first, which frees the queue, and the packet then waits for the
+descriptor of its own tag.
 
-The ingress has an input buffer of 16 beats. ``s_ant_tready`` is high when the
-internal reset has released and that buffer has room. Beats leave the buffer
-for the matched filter when the expected slot's channel is loaded (or that slot
-is erased) and a z buffer is free, so TREADY falls at most 16 beats after the
-ingress has to wait. A discarded packet is accepted at one beat per cycle.
+The block-count row is checked first. A packet with ``T' = T`` and ``b' > b``
+whose ``b'`` is not below the slot's block count is discarded through TLAST,
+ERR_ANT grows by 1 and the expected position is unchanged.
+
+The ingress has an input buffer of 16 beats. From edge R of the reset on,
+``s_ant_tready`` is high within a packet while that buffer has room. The first beat of a
+packet is held (TREADY low) until the slot at the ingress cursor has its
+channel loaded, or is erased, and a z buffer is free. TREADY is also low while
+the ingress waits for the descriptor of the next slot, so after reset no beat
+is taken before the first descriptor is pushed and its channel has loaded. A
+discarded packet is accepted at one beat per cycle.
 
 Channel-estimate stream
 -----------------------
@@ -153,8 +162,11 @@ its slot: every block of the slot is then emitted as erased, the rest of the
 packet is discarded through TLAST and ERR_CHAN grows by 1. A packet whose tag
 is ahead erases the slots it skipped (ERR_CHAN + 1) and loads the slot of its
 tag. A packet whose tag is behind is discarded through TLAST (ERR_CHAN + 1).
+A packet whose slot is not yet queued waits as on the antenna stream, and one
+whose tag is ahead by more than the queue holds first erases the queued slots
+in front of it.
 
-``s_chn_tready`` is high when the internal reset has released, a queued
+``s_chn_tready`` is high from edge R of the reset on, whenever a queued
 descriptor is waiting for its channel, the H^H plane it will write has been
 released by the matched filter (the last block of the slot two before has
 passed it) and the G buffer it will write has been released by the solver (the
@@ -236,45 +248,54 @@ reached has not started within LATE_TIMEOUT cycles of the first of the others,
 or when its payload stops for LATE_TIMEOUT cycles before its TLAST. A late z
 frame erases its block. A late G frame erases every block of its slot. The
 other units' frames for that block or slot are discarded, and so is the late
-unit's when it arrives, told by its tags. RU_LATE[r] grows by one per erased
-frame. A unit that has missed a frame is taken as absent. While it is absent,
-its next frame counts as late as soon as every unit that is not absent has
-started its own, without waiting for the timeout. A unit that never sends therefore erases
+unit's when it arrives, told by its tags. RU_LATE[r] grows by one for every
+frame that unit r missed, the z frames of a slot already erased by its late G
+frame included. A unit that has missed a frame is taken as absent and is not
+waited for. Units send their frames in order, so a unit that shows a header of
+a later frame has skipped the awaited one. The awaited frame is therefore
+erased without waiting for the timeout as soon as every unit that is not absent
+shows it or a later frame, unless all four show it. A unit that never sends erases
 every block until it appears, and the other three keep flowing at line rate.
 
 The combiner awaits one frame at a time, the next in queue order. The frame's
 timer starts in the first cycle in which one of these holds:
 
 * some unit shows a header of that frame at the head of its skew FIFO,
-* some unit shows a header of a later frame, or at most one unit is not
+* some unit shows a header of a later frame, or exactly one unit is not
   marked absent, and no unit is discarding a frame,
 * ``18N + 1`` cycles have passed since a header of a later frame first showed
-  or since at most one unit was not absent, which is the longest a discard
+  or since exactly one unit was not absent, which is the longest a discard
   lasts at line rate.
 
 Once started, the timer runs until the frame starts or is erased. The hold
 during a discard keeps units that are still draining a frame of a skipped
 slot from being counted late when another unit comes back early, or when the
-others are absent. A unit is
-marked absent when a frame is erased while no header is at the head of its
-skew FIFO, and the mark clears as soon as one is. When all four units are
-absent, nothing is waited for and each frame is erased as soon as it is
-awaited.
+others are absent. A unit is marked absent when a frame is erased while no
+header is at the head of its skew FIFO, and the mark clears as soon as one
+is. When all four units are absent, the first header that any unit shows, of
+whatever frame, clears all four marks. The awaited frame then waits for a
+header of it or of a later frame, and from there the rules above hold for all
+four units. Units that come back with ordinary skew after a common outage are
+therefore combined, and a unit that stays away is late after LATE_TIMEOUT and
+is marked absent again.
 
 The next frame in queue order is awaited within 8 cycles of the end or
 erasure of the frame before it, once its slot is queued. The combiner starts
 or erases the awaited frame within ``18N + 1 + LATE_TIMEOUT + 3`` cycles of
 the first cycle in which it is awaited and a unit shows a header of it or of a
-later frame, or at most one unit is not absent, whatever the units send. When the first or second condition starts
-the timer, the frame starts or is erased within LATE_TIMEOUT + 2 cycles
-of that cycle. Cycles in which the sequencer holds back a z buffer or a block
-context are not counted. After the frame has started, each beat follows the
-previous one within LATE_TIMEOUT + 1 cycles, or the frame is erased. Units
-must send their frames in the same order.
+later frame, or exactly one unit is not absent, whatever the units send. When
+the first or second condition starts the timer, the frame starts or is erased
+within LATE_TIMEOUT + 2 cycles of that cycle. Cycles in which the sequencer
+holds back a z buffer or a block context are not counted. After the frame has
+started, each beat follows the previous one within LATE_TIMEOUT + 1 cycles, or
+the frame is erased. Units must send their frames in the same order.
 
 A header of an unknown kind, or of a z frame whose block index is not below
-the slot's block count, counts as a framing error of that unit and its frame is
-discarded through TLAST. No block is erased for it.
+the block count of the slot that its tag names (the awaited slot or a later
+queued one), counts as a framing error of that unit (RU_FRAME[r] + 1). The
+frame is discarded through TLAST before it can count as a later frame, so it
+erases no block and makes no unit late. A frame whose tag is behind the
+awaited slot is discarded as stale and is not counted.
 
 A frame whose length does not match its kind and N is a framing error:
 RU_FRAME[r] + 1, the stream resynchronizes at TLAST, and the frame's block is
@@ -296,9 +317,11 @@ Register map
 ------------
 
 APB4 with 32-bit data and byte addresses. Accesses complete with no wait state
-once the internal reset has released. PSTRB and PPROT are ignored. A read or
+from edge R of the reset on. PSTRB and PPROT are ignored. A read or
 write of an address not listed returns PSLVERR with PRDATA 0 and changes
-nothing. A write to a read-only register is ignored without error.
+nothing. A write to a read-only register is ignored without error. A read of
+a write-only register returns 0 without error. Bits that the table does not
+name read as 0.
 
 =========== ============= ======= ==============================================
 Offset      Name          Access  Contents
@@ -372,23 +395,53 @@ cycle in which software clears it, the bit stays set. ``irq`` is the OR of
 ``IRQ_STATUS & IRQ_ENABLE`` and follows a change of either register one cycle
 later.
 
+Where requests meet
+-------------------
+
+APB carries one access at a time, so two software requests never meet. A push
+is decided by the queue level in its setup cycle, because only a push adds an
+entry and only a retiring slot frees one.
+
+====================================== ==========================================
+Requests                               Outcome
+====================================== ==========================================
+push on a full queue, a slot retires   the push is accepted and the pushed slot
+in the push's setup cycle              gets the next tag
+push on a full queue, a slot retires   the push is refused with PSLVERR
+in the push's access cycle or later    (ERR_DESC + 1, DESC_ERR)
+====================================== ==========================================
+
+A retirement is counted in SLOTS_DONE and sets the SLOT_DONE bit of
+IRQ_STATUS at the end of its cycle, so a read whose setup phase is in a later
+cycle shows it. A push whose setup cycle follows that read is therefore never
+refused for a full queue on account of that slot.
+
 Reset
 -----
 
-``rst_n`` resets the whole block. It asserts asynchronously. Its release is
-synchronized by two flip-flops, so the internal reset releases at the second
-rising edge of ``clk`` at which ``rst_n`` is sampled high. Call that edge R.
+``rst_n`` resets the whole block. It is asynchronous and is synchronized at
+both edges by two flip-flops, so the internal reset asserts at the second
+rising edge of ``clk`` at which ``rst_n`` is sampled low (call that edge A)
+and releases at the second rising edge at which it is sampled high. The ports
+open one edge later, at the third rising edge at which ``rst_n`` is sampled
+high (call that edge R). ``clk`` must run while ``rst_n`` is low, and
+``rst_n`` must be held low for at least two rising edges of ``clk``.
 
-While ``rst_n`` is low and until R, ``pready``, ``s_ant_tready``,
-``s_chn_tready``, every ``s_ru_tready`` and ``m_llr_tvalid`` are low and
-``irq`` is low. Everything in flight is discarded: queued descriptors, loaded
-channels, blocks in every buffer, LLRs in the FIFO and all counters and
-registers, which take their reset values. The next slot tag is 0.
+The block enters reset just after edge A. Every port output changes only just
+after a rising edge of ``clk``, so a reset of this block never changes a
+handshake between the edges of a neighbour that keeps running. A transfer
+completed at A or earlier is taken and then discarded with everything else in
+flight: queued descriptors, loaded channels, blocks in every buffer, LLRs in
+the FIFO and all counters and registers, which take their reset values. The
+next slot tag is 0.
+
+From just after A until R, ``pready``, ``s_ant_tready``, ``s_chn_tready``,
+every ``s_ru_tready``, ``m_llr_tvalid`` and ``irq`` are low.
 
 From edge R on, ``pready`` is high. An APB access whose access phase starts
 before R is extended and completes at the first edge after R at which it is
 sampled with ``penable`` high. For example, a setup phase in the first cycle
-after ``rst_n`` rises puts the access phase in the cycle ending at R, where
-``pready`` is low, and the access completes one cycle later. The stream ports
-accept under their own rules from edge R on, so the earliest beat is
-transferred at the edge after R.
+after ``rst_n`` rises puts the access phase in the cycle ending at the edge
+before R. ``pready`` is low at that edge and at R, so the access completes at
+the edge after R. The stream ports accept under their own rules from edge R
+on, so the earliest beat is transferred at the edge after R.

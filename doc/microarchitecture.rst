@@ -15,10 +15,17 @@ everything from the G and z buffers onwards.
                                                  [bz_xform DFT ] <-- soft symbols
    APB <--> [bz_ctrl: registers, descriptor queue, counters, irq]
 
-Every unit is clocked by ``clk`` and reset by the synchronized internal reset
-``rst_n`` (active low, asynchronous assert). Signals are named after the unit
-that drives them: ``ctrl_``, ``chan_``, ``mf_``, ``seq_``, ``sol_``, ``xf_``,
-``dm_``, ``comb_``. Widths and field positions are the localparams of
+Every unit is clocked by ``clk`` and reset by the internal reset ``rst_n``
+(active low), which ``bz_rst_sync`` asserts and releases just after a rising
+edge of ``clk``. A unit that drives ``pready`` or a stream handshake at the
+block's ports opens it from a flip-flop of its own (``ctrl_live_q``,
+``mf_live_q``, ``chan_live_q``, ``lane_live_q``), which the internal reset
+clears and the first edge after the release sets. No unit has a path from its
+``rst_n`` to an output, and an APB access or a beat is never taken while the
+logic behind it is in reset.
+
+Signals are named after the unit that drives them: ``ctrl_``, ``chan_``,
+``mf_``, ``seq_``, ``sol_``, ``xf_``, ``dm_``, ``comb_``. Widths and field positions are the localparams of
 ``rtl/include/bz_defs.vh``. A pulse is high for one cycle per event.
 
 Common modules
@@ -27,7 +34,7 @@ Common modules
 =================== ===============================================================
 Module              Use
 =================== ===============================================================
-bz_rst_sync         two-flop release synchronizer of ``rst_n``
+bz_rst_sync         two-flop synchronizer of both edges of ``rst_n``
 bz_ram_sp           one-port RAM, one access per cycle, read data one cycle later
 bz_ram_dp           one write port and one read port (register file macros)
 bz_fifo             flop FIFO with valid/ready on both sides
@@ -93,6 +100,10 @@ ctrl_in_gbuf                  2
 mf_in_done                    1      pulse: the slot's last block has left the
                                      matched filter (the ingress cursor advances)
 seq_rt_done                   1      pulse: the oldest slot retires
+ctrl_tail_tag                 4      tag of the next slot to be pushed
+                                     (distributed build)
+ctrl_queue_nblk               4x4    block count of each entry, entry i at
+                                     [4i+3:4i] (distributed build)
 ============================= ====== ==============================================
 
 Status and events into ``bz_ctrl``:
@@ -179,15 +190,23 @@ front end and of the matched filter. Each radio unit has a lane
 lane compares the header at its head with two cursors, the loader's slot for G
 frames and the ingress slot and block for z frames, and reports whether it
 shows the awaited frame (hit), a later one (past), or one to discard by
-itself. A frame is awaited from the first cycle in which a lane shows it or a
-later one, or in which at most one unit is not marked absent. The alignment
-then waits, popping all four lanes in lockstep once they all show the frame,
-or erasing it when the timer reaches LATE_TIMEOUT or when every lane shows it,
-a later frame or is absent. The timer starts under the rules of the interface
-specification. Its hold during a discard looks at each lane's discard flag,
-and a 13-bit age counter ends the hold after ``18N + 1`` cycles. The lateness
-and payload-gap counters are compared on their next values, so the expiry
-decision starts from flops.
+itself. A z header is checked against the block count of the queued slot that
+its tag names, which the lane picks from the queue's four entries by the low
+tag bits. A tag is taken as queued when it is one to four slots behind the
+queue's tail, and older tags are already stale. The combiner registers the
+tail and the block counts, so a push reaches the lanes one cycle later, which
+is still before the loader can open the slot. A frame is awaited from the
+first cycle in which a lane shows it or a later one, or in which exactly one
+unit is not marked absent. The alignment then waits, popping all four lanes
+in lockstep once they all show the frame, or erasing it when the timer
+reaches LATE_TIMEOUT or when every lane shows it, a later frame or is absent.
+A unit's absent mark is set when a frame is erased while its lane shows no
+header, and a header at the lane's head clears it. While all four marks are
+set, a header at any lane clears all of them at once. The timer starts under
+the rules of the interface specification. Its hold during a discard looks at
+each lane's discard flag, and a 13-bit age counter ends the hold after
+``18N + 1`` cycles. The lateness and payload-gap counters are compared on
+their next values, so the expiry decision starts from flops.
 
 The datapath (``bz_comb_dp``) takes one lockstep beat per cycle through seven
 stages:

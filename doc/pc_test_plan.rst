@@ -60,6 +60,10 @@ model's accumulators: every antenna must meet ``bm^2 acc[a] 2^z <= P[a]``,
 the limiting antenna must be the one cross-multiplication picks, and it must
 be loaded to 98 % of its limit or more. Every run starts the block from a
 random initial state with every checker bound, and has a cycle watchdog.
+The power-up reset is held low across twelve rising edges, or as many as the
+case's ``power_reset_edges`` gives. The short ones catch a flop that relies
+on its initial value or on a long reset, which shows only on some starting
+states, so those cases run from eight seeds.
 
 A commit at the start of a beta step needs the step's first cycle, which is
 not seen at the ports, and whose distance from the slot's last channel beat
@@ -73,9 +77,20 @@ A run passes when the simulator exits 0 and the testbench prints
 ``case NAME: PASSED``. ``make test-pc-top`` runs every case once with the
 sink and symbol pacing of its ``meta.json`` and the extra runs of
 ``PC_EXTRA_RUNS``, which give cases the other sinks and bursty symbols and
-take ``reset_mid`` through its release offsets. ``make measure-pc-perf`` runs
+take ``reset_mid`` through its release offsets and the short power-up
+resets through seeds 2 to 8. ``make measure-pc-perf`` runs
 the line-rate cases of ``dv/tests/cases/pc/perf`` and judges the targets of
 the interface specification (section Performance).
+
+In ``reset_mid`` the channel and symbol sources keep offering beats until
+edge A, the second edge that samples ``rst_n`` low. ``rst_n`` is released
+0.3 ns after an edge, so R is the third edge after the release, and the ID
+read started 0, 1 or 2 edges after the release must complete at edge
+``max(4, start + 2)``. The detector's reset monitor also runs in this case
+(see the detector's test plan, section Reset runs). It fails the run when
+``pready``, ``pslverr``, ``irq``, a TREADY or ``m_ant_tvalid`` changes between
+clock edges, when any of them but ``pslverr`` is high from the edge after A up
+to R, or when ``pready`` is low after R.
 
 Cases
 -----
@@ -99,6 +114,11 @@ chn_short            a short channel packet while the next channel waits, and
                      a long one
 chn_erase            the estimator's one-beat erase packet
 chn_tags             channel tag ahead (two slots erased) and behind
+chn_ahead_4, _5, _6  a channel packet of tag 4, 5 or 6 offered while the
+                     queue holds tags 0 to 3: the four slots are erased at
+                     once, which frees the queue, the later slots in front
+                     are erased as they are pushed, and the packet loads its
+                     own slot, with ERR_CHN at 1
 sym_tags             symbol tag ahead ends a slot early, tag behind discarded
 sym_blocks           block index ahead and behind, a block at or past the
                      block count, short and long blocks
@@ -116,8 +136,14 @@ out_sat              full-scale output, OUT_SAT counted, none in erased
                      blocks
 regs                 the register map, reset values, unlisted addresses,
                      counter clears, IRQ_ENABLE and the interrupt line
-reset_mid            reset in mid-slot, then an APB access and a beat on each
-                     stream in the first cycle after reset ends
+reset_mid            reset in mid-slot, in a cycle in which a channel or
+                     symbol beat moves in and an antenna beat is offered,
+                     then an APB access and a beat on each stream in the
+                     first cycle after reset ends
+reset_short_1, _2    power-up reset held low across one or two rising edges,
+                     then one slot, from eight starting states each (one
+                     edge is below the interface's minimum and is kept as
+                     the harder case)
 mixed                random slots drawn on the seed
 mixed_long           sixteen random slots at every N with up to six blocks,
                      limits spread over 10 dB, three descriptors ahead

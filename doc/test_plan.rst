@@ -38,10 +38,12 @@ A top-level case is a JSON file in ``dv/tests/cases``. The model turns it into
 stream files and expected results, and the testbench plays the streams, pushes
 the descriptors over APB and compares every LLR beat, status read and counter.
 A top-level run is named ``CASE@SINK@SEED``, with ``@reset`` for a run that
-also resets the block in mid-traffic. The LLR sink is ``random`` (random
-backpressure), ``ready`` (always ready) or ``freeze`` (long stalls that freeze
-a pass midway). Every case runs with a random sink and a random initial state,
-and ``make test-top`` adds the extra runs of ``TOP_EXTRA_RUNS``.
+also resets the block in mid-traffic and ``@short2`` or ``@short3`` for a run
+whose power-up reset is held for only two or three rising edges. The LLR sink
+is ``random`` (random backpressure), ``ready`` (always ready) or ``freeze``
+(long stalls that freeze a pass midway). Every case runs with a random sink
+and a random initial state, and ``make test-top`` adds the extra runs of
+``TOP_EXTRA_RUNS``.
 
 Every check of the testbench has a name (``backpressure``, ``latency``,
 ``counters`` and so on), which its error message carries. At the end of a
@@ -156,9 +158,22 @@ a later frame, so that only the ``18N + 1``
 rule starts the awaited frame's timer
 the combiner's progress bounds, measured at     ``dist_discard_hold``, ``dist_three_absent``,
 the ports                                       ``dist_three_absent_hold``,
-                                                ``dist_three_absent_flush``
+                                                ``dist_three_absent_flush``, ``dist_all_absent``,
+                                                ``dist_all_absent_skew``,
+                                                ``dist_all_absent_one_back``
 every unit missing the first frame while one    ``dist_skip_first``
 unit has sent nothing since reset
+every unit marked absent, then all four         ``dist_all_absent``, ``dist_all_absent_gap``,
+sending the next slots together                 ``dist_three_absent_flush``
+every unit marked absent, then all four         ``dist_all_absent_skew``
+coming back with skew
+every unit marked absent, then only one         ``dist_all_absent_one_back``
+coming back
+z header whose block index is not below the     ``dist_bad_index_now``, ``dist_bad_index_later``,
+block count of the slot its tag names, in the   ``dist_counts``, model tests
+awaited or a later slot
+z header of an earlier slot with any block      ``dist_bad_index_stale``, model tests
+index, discarded as stale
 partial G and z with one exponent per           model tests, ``dist_skew`` (random exponent
 subcarrier, faded subcarriers, exponents        additions per subcarrier), ``dist_exp_clamp``
 differing between units
@@ -180,9 +195,41 @@ channel packet of one beat, expected or stale   ``err_chn_one_beat``
 slot with user mask 0                           ``mask_zero``
 full-scale inactive users                       ``inactive_full``
 reset in mid-traffic, access right after reset  ``slot_switch@random@6@reset``,
-                                                ``mod_n64@freeze@7@reset``, ``dist_skew@reset``,
+                                                ``mod_n64@freeze@7@reset``,
+                                                ``slot_switch@ready@8@reset``, ``dist_skew@reset``,
                                                 ``dist_drop_g@reset``
+shortest power-up reset from a random state     ``smoke@random@S@short2``,
+                                                ``smoke@random@S@short3``,
+                                                ``dist_smoke@short2@S``,
+                                                ``dist_smoke@short3@S``
 =============================================== ===================================================
+
+Reset runs
+----------
+
+A reset run waits until beats move on the input streams and LLRs leave, and
+then drops ``rst_n`` between two edges, 0.4, 0.9 or 1.6 ns after the edge as
+the seed modulo 3 picks (0.7 ns in the distributed build). The sources keep
+offering beats until edge A, the second edge that samples ``rst_n`` low, and
+go idle just after it. ``rst_n`` is released 0.3 ns after an edge, so R is
+the third edge after the release. The testbench then checks the following:
+
+* ``pready``, ``pslverr``, ``irq`` and every TREADY and TVALID of the block
+  change only in the time step of a rising edge of ``clk``. In a zero-delay
+  simulation this is the step a change must fall in, so an output that
+  follows ``rst_n`` between edges fails the run.
+* ``pready``, ``irq`` and every TREADY and TVALID are low at every edge from
+  the one after A up to R, and ``pready`` is high at every other edge after
+  the first reset.
+* An APB access whose setup phase is in the first cycle after the release is
+  extended through R and completes at the edge after R.
+* After the release the case runs again from the start and must match the
+  model.
+
+The monitor, ``dv/tb/bz_tb_reset_mon.sv``, is shared by every top-level
+testbench, and its failures count as the ``reset_timing`` check. A reset run
+also fails when the monitor saw no output change, no edge in reset or fewer
+releases than the run has resets, so a monitor that did not run cannot pass.
 
 The combiner's progress bounds are checked at the ports, where an erase shows
 as a rise of ``irq`` with only the RU_LATE interrupt enabled. In
@@ -200,8 +247,50 @@ unit is never counted late. In ``dist_three_absent_flush`` the fourth unit
 dribbles that discard for longer than ``18N + 1`` cycles and LATE_TIMEOUT
 together. The fallback then starts the timer, the next frame must be erased
 ``18N + 1 + LATE_TIMEOUT`` to ``8 + 18N + 1 + LATE_TIMEOUT + 3`` cycles after
-the G frame, the fourth
-unit is marked absent as well, and every queued frame is erased at once.
+the G frame, and the fourth unit is marked absent as well. With all four units
+absent the next frame waits for a header, so the fourth unit is late only for
+that one frame, the three others for each frame of the slot, and the next slot
+is combined. In ``dist_all_absent`` every unit is marked absent long before the
+units send the next slot, and the awaited frame must be erased within
+LATE_TIMEOUT + 2 cycles (plus the 6 port cycles) of their first header.
+``dist_all_absent_gap`` reaches the same state through a z frame that the last
+present unit holds back for three timeouts, and its late header, being stale by
+then, must not start the timer.
+
+The first header after every unit is marked absent clears every unit's mark.
+In ``dist_all_absent_skew`` unit 0 shows the next slot's G header first and
+units 2, 1 and 3 follow 10, 50 and 100 cycles later. No unit may count late
+before it has shown its header, so the awaited z frame, which no unit sends,
+must be erased 100 to LATE_TIMEOUT + 2 cycles (plus the 6 port cycles) after
+unit 0's header, and the later slots are combined with every unit in time. In
+``dist_all_absent_one_back`` only unit 0 comes back. The three silent units
+are now timed, so that z frame must be erased LATE_TIMEOUT to LATE_TIMEOUT + 2
+cycles (plus 6) after unit 0's header. They are marked absent again at its
+erase and count late once for every later frame, so every later block is
+erased.
+
+Short power-up reset
+--------------------
+
+A control flop that is left out of the reset usually takes a defined value
+during a long reset, once the reset flops that feed it have been clocked
+through. After a reset of only a few edges it can still hold its random
+power-up value. The short-reset runs drop ``rst_n`` at the start of the
+simulation, hold it low across exactly two or three rising edges of ``clk``
+and release it just after the last one. The testbench counts those edges and
+fails the run if the count is not the one asked for. The case then runs as
+usual against the model, with every bound checker on.
+
+Each length runs from eight random starting states, because such a flop shows
+only from some of them. The central build runs ``smoke`` with seeds 1 to 8 for
+two edges and 9 to 16 for three (``TOP_SHORT_RESET_RUNS``). The distributed
+build does the same with ``dist_smoke``, one fault-free slot of two N = 64
+blocks (``DIST_SHORT_RESET_RUNS``). The 32 runs take a few minutes at
+``-j2``, and ``make test-top-quick`` includes ``smoke@random@1@short2``.
+
+The interface requires ``rst_n`` to be held low for at least two rising edges,
+so a pulse across one edge is not run. Once the synchronizer samples both
+edges, such a pulse may not reset the block at all.
 
 Cover points
 ------------

@@ -15,10 +15,13 @@
 # once unread logic is removed, and that alone is the proof.
 #
 # A relation may also bound the shared state with an invariant that holds
-# from the first cycle with the reset input low, where every run starts. A
-# unit that relies on the top's reset synchronizer is proved behind a copy of
-# it, and a fault that leaves one unit only to be dropped by the next is
-# proved over both units, joined by port name as the top joins them.
+# once the reset input has been sampled low at a clock edge, where every run
+# starts. A unit that relies on the top's reset synchronizer is proved behind
+# a copy of it, and a fault that leaves one unit only to be dropped by the
+# next is proved over both units, joined by port name as the top joins them.
+# Where the proof needs a rule the interface sets for the inputs, such as the
+# shortest reset, the rule is an assumption of the step over the present
+# state and the shared inputs.
 
 import argparse
 import json
@@ -33,9 +36,8 @@ import mutants  # noqa: E402
 
 ROOT = mutants.ROOT
 RAMS = ("rtl/common/bz_ram_sp.v", "rtl/common/bz_ram_dp.v")
-# A unit whose proof needs its reset as the top delivers it (held for two
-# clock edges or more), or units proved together, are proved inside this
-# generated module
+# A unit whose proof needs its reset as the top delivers it, or units proved
+# together, are proved inside this generated module
 WRAPPER = "bz_proof_wrapper"
 
 # Per mutant: enclosing module, its file lists, the mutated flip-flops and the
@@ -44,10 +46,17 @@ WRAPPER = "bz_proof_wrapper"
 # that keep its invariant part, if it has one. With reset_sync the unit sits
 # behind the top's reset synchronizer. With units, several units are joined
 # by port name, and a net in hidden is left out of the compared outputs,
-# which the top (within) must allow by joining those two units alone.
+# which the top (within) must allow by joining those two units alone. An
+# environment rule names the gold copy's flip-flops with G and the shared
+# inputs with I.
 # The bare flip-flop of a register with an asynchronous reset gets a derived
 # name (chan_cnt_q_$mux_Y_B), because the reset multiplexer now drives the
 # register's own name. Look it up in the gold netlist of the proof.
+# Bare flip-flops of the antennas unit's beat control stages 0 to 9
+ANT_BC = (["u_bz_pc_ant.ant_rec_zero_q_$sdff_D_Q", "u_bz_pc_ant.ant_bc_q[0]_$sdff_D_Q",
+           "u_bz_pc_ant.ant_bc_q[2]_$mux_Y_B"] +
+          [f"u_bz_pc_ant.ant_bc_q[{stage - 1}]_$sdff_D_Q" for stage in range(3, 9)] +
+          ["u_bz_pc_ant.ant_bc_q[9]_$mux_Y_B"])
 PROOFS = {
     "M05": {
         "top": "bz_chan",
@@ -121,7 +130,8 @@ PROOFS = {
     "P25": {
         "top": "bz_pc_sym_dp",
         "lists": ["rtl/precoder.f"],
-        "free": ["dp_conj_s1", "dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2"],
+        "free": ["dp_conj_s1_$mux_Y_B", "dp_neg_re_lo_s2_$mux_Y_B", "dp_neg_re_hi_s2_$mux_Y_B",
+                 "dp_neg_im_lo_s2_$mux_Y_B", "dp_neg_im_hi_s2_$mux_Y_B"],
         # The two copies differ in a lane's conjugate flag only on the
         # diagonal, whose A entry has a zero imaginary part. The flag then
         # meets zero products ii and ir, and x + (0 ^ n) + n is x either way.
@@ -130,14 +140,15 @@ PROOFS = {
         # The low and high halves of a negate flag are loaded together, so
         # they agree from the first clock edge on.
         "relation": " && ".join(
-            [f"(((G(dp_conj_s1) ^ M(dp_conj_s1)) & 8'd{1 << lane}) == 8'd0 || "
+            [f"(((G(dp_conj_s1_$mux_Y_B) ^ M(dp_conj_s1_$mux_Y_B)) & 8'd{1 << lane}) == 8'd0 || "
              f"(G(g_prod[{lane}].u_cmul.u_ii.mul_a_q) == 0 && G(g_prod[{lane}].u_cmul.u_ir.mul_a_q) == 0))"
              for lane in range(8)] +
             [f"(((G({flag}) ^ M({flag})) & 8'd{1 << lane}) == 8'd0 || "
              f"(G(dp_ii[{lane}]) == 0 && G(dp_ir[{lane}]) == 0))"
-             for flag in ("dp_neg_re_lo_s2", "dp_neg_re_hi_s2", "dp_neg_im_lo_s2", "dp_neg_im_hi_s2")
+             for flag in ("dp_neg_re_lo_s2_$mux_Y_B", "dp_neg_re_hi_s2_$mux_Y_B", "dp_neg_im_lo_s2_$mux_Y_B",
+                         "dp_neg_im_hi_s2_$mux_Y_B")
              for lane in range(8)] +
-            [f"{side}(dp_neg_{part}_lo_s2) == {side}(dp_neg_{part}_hi_s2)"
+            [f"{side}(dp_neg_{part}_lo_s2_$mux_Y_B) == {side}(dp_neg_{part}_hi_s2_$mux_Y_B)"
              for side in ("G", "M") for part in ("re", "im")]),
     },
     "P12": {
@@ -145,24 +156,28 @@ PROOFS = {
         "lists": ["rtl/precoder.f"],
         "reset_sync": True,
         # The bare flip-flops of s2_valid and s3_valid are named after the
-        # stage they feed, and the synchronizer's after the input reset
+        # stage they feed. unit_rst_n is the synchronizer's output flop, the
+        # one the unit's reset multiplexers read, and rst_meta_q its first.
         "free": ["u_unit.s1_valid_$sdff_D_Q", "u_unit.s2_valid_$sdff_D_Q"],
+        # rst_n is held low for two clock edges or more, so once the first
+        # flop has taken a low from a high output, the next sample is low too
+        "environment": "!G(unit_rst_n) || G(u_rst_sync.rst_meta_q) || !I(rst_n)",
         # A reset step empties the issue word, so s1_post is POST_NONE after
-        # it, and s2_post after the second. The synchronizer holds reset for
-        # two steps or more, so the mutated s2_valid moves on into s3_valid
-        # only when s2_post is POST_NONE, and s3_valid then raises no s4_last.
-        # The synchronizer never holds 2'b10, and holds 2'b01 only after a
-        # reset step. That part holds from the first cycle with the reset
-        # input low, the start of every run.
-        "relation": "G(rst_n_$sdff_SRST_Q) != 2'b10 && "
-                    "(G(rst_n_$sdff_SRST_Q) != 2'b01 || G(u_unit.s1_post) == 3'd0) && "
+        # it, and s2_post after the second. The unit's reset lasts two steps
+        # or more, so the mutated s2_valid moves on into s3_valid only when
+        # s2_post is POST_NONE or the reset returns at once, and s3_valid then
+        # raises no s4_last. The synchronizer shows its last reset step
+        # (output low, first flop high) only after another reset step. That
+        # part holds from the first edge with the reset input low, which
+        # leaves the first flop low.
+        "relation": "(G(unit_rst_n) || !G(u_rst_sync.rst_meta_q) || G(u_unit.s1_post_$mux_Y_B) == 3'd0) && "
                     "(G(u_unit.s1_valid_$sdff_D_Q) == M(u_unit.s1_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s1_valid_$sdff_D_Q) && M(u_unit.s1_valid_$sdff_D_Q) && "
-                    "G(u_unit.s1_post) == 3'd0 && "
-                    "(G(u_unit.s2_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1]))) && "
+                    "G(u_unit.s1_post_$mux_Y_B) == 3'd0 && "
+                    "(G(u_unit.s1_post_$sdff_D_Q) == 3'd0 || !G(unit_rst_n) || !G(u_rst_sync.rst_meta_q)))) && "
                     "(G(u_unit.s2_valid_$sdff_D_Q) == M(u_unit.s2_valid_$sdff_D_Q) || "
                     "(!G(u_unit.s2_valid_$sdff_D_Q) && M(u_unit.s2_valid_$sdff_D_Q) && "
-                    "(G(u_unit.s3_post) == 3'd0 || !G(rst_n_$sdff_SRST_Q)[1])))",
+                    "(G(u_unit.s3_post_$mux_Y_B) == 3'd0 || !G(unit_rst_n))))",
     },
     "P24": {
         "top": "bz_pc_sym",
@@ -171,13 +186,12 @@ PROOFS = {
         "hidden": ["sym_u_block"],
         "within": "rtl/pc/bz_pc_top.v",
         # The bare flip-flops of the state and of the beat valids are named
-        # after the logic they feed, and synthesis keeps the output FIFO's
-        # input fields of the last control stage apart (fifo_in_data)
+        # after the logic they feed. Those of the beat control stages are
+        # named after their own source, so ANT_BC gives each stage's name.
         "free": ["u_bz_pc_sym.sym_cur_blk_q_$mux_Y_B"] +
                 [f"u_bz_pc_sym.u_cq.mem_q[{entry}]" for entry in range(4)] +
-                ["u_bz_pc_ant.ant_rec_blk_q"] +
-                [f"u_bz_pc_ant.ant_bc_q[{stage}]" for stage in range(10)] +
-                ["u_bz_pc_ant.u_out_ctl.fifo_in_data"],
+                ["u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B"] +
+                [ANT_BC[stage] for stage in range(10)],
         # The block index differs only until the first accepted block, and
         # only in what a release marker carries: SYM_DATA (3) and SYM_PAD (4)
         # are entered through an accept, which loads the index. A control
@@ -191,14 +205,11 @@ PROOFS = {
             [f"((G(u_bz_pc_sym.u_cq.mem_q[{entry}]) ^ M(u_bz_pc_sym.u_cq.mem_q[{entry}])) & ~23'h078000) == 23'd0 && "
              f"(G(u_bz_pc_sym.u_cq.mem_q[{entry}]) == M(u_bz_pc_sym.u_cq.mem_q[{entry}]) || "
              f"G(u_bz_pc_sym.u_cq.mem_q[{entry}])[22])" for entry in range(4)] +
-            ["(G(u_bz_pc_ant.ant_rec_blk_q) == M(u_bz_pc_ant.ant_rec_blk_q) || "
+            ["(G(u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B) == M(u_bz_pc_ant.ant_rec_blk_q_$mux_Y_B) || "
              "G(u_bz_pc_ant.ant_rec_rel_q_$mux_Y_B) || !G(u_bz_pc_ant.ant_rec_valid_q_$mux_Y_B))"] +
-            [f"((G(u_bz_pc_ant.ant_bc_q[{stage}]) ^ M(u_bz_pc_ant.ant_bc_q[{stage}])) & ~18'h00f00) == 18'd0 && "
-             f"(G(u_bz_pc_ant.ant_bc_q[{stage}]) == M(u_bz_pc_ant.ant_bc_q[{stage}]) || "
-             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)] +
-            ["((G(u_bz_pc_ant.u_out_ctl.fifo_in_data) ^ M(u_bz_pc_ant.u_out_ctl.fifo_in_data)) & ~10'h00f) == 10'd0 && "
-             "(G(u_bz_pc_ant.u_out_ctl.fifo_in_data) == M(u_bz_pc_ant.u_out_ctl.fifo_in_data) || "
-             "!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[9])"]),
+            [f"((G({ANT_BC[stage]}) ^ M({ANT_BC[stage]})) & ~18'h00f00) == 18'd0 && "
+             f"(G({ANT_BC[stage]}) == M({ANT_BC[stage]}) || "
+             f"!G(u_bz_pc_ant.ant_beat_$sdff_D_Q)[{stage}])" for stage in range(10)]),
     },
     "M19": {
         "top": "bz_solver",
@@ -394,11 +405,16 @@ def miter(proof, gold, gate):
     free = set(proof["free"])
     # A name of the relation that is no flip-flop of the copies would be a
     # free wire of the miter, so every name must be a state port
-    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"]):
+    environment = proof.get("environment", "1'b1")
+    for name in re.findall(r"[GM]\(([\w$.\[\]]+)\)", proof["relation"] + environment):
         if name + ".q" not in gold:
             raise SystemExit(f"{name} in the relation is no flip-flop of {proof['top']}")
     shared = [n for n, (way, _) in sorted(gold.items())
               if way == "input" and n[:-2] not in free]
+    for name in re.findall(r"I\(([\w$.\[\]]+)\)", environment):
+        if name not in shared:
+            raise SystemExit(f"{name} in the environment is no shared input of {proof['top']}")
+    environment = re.sub(r"I\(([\w$.\[\]]+)\)", lambda match: escape(match.group(1)), environment)
     split = [n for n, (way, _) in sorted(gold.items()) if way == "input" and n not in shared]
     outputs = [n for n, (way, _) in sorted(gold.items()) if way == "output" and not n.endswith(".c")]
     ports = [f"    input wire [{gold[n][1] - 1}:0] {escape(n)}" for n in shared]
@@ -417,6 +433,7 @@ def miter(proof, gold, gate):
         "",
         "  always @* begin",
         f"    assume ({relation(proof['relation'], free, 'q')});",
+        f"    assume ({relation(environment, free, 'q')});",
         "    assert (" + " && ".join(same) + ");",
         f"    assert ({relation(proof['relation'], free, 'd')});",
         "  end",

@@ -12,6 +12,9 @@ module bz_tbd;
   // clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  // The radio units go idle only once the block is in reset, so frames are
+  // still offered in the cycles between the fall of rst_n and edge A.
+  logic source_rst_n = 1'b1;
 
   // 480 MHz, period 2.083 ns
   always begin
@@ -89,7 +92,7 @@ module bz_tbd;
       .UNIT(0)
   ) u_ru0 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[0]),
       .tready(s_ru_tready[0]),
       .tdata (s_ru_tdata[63:0]),
@@ -100,7 +103,7 @@ module bz_tbd;
       .UNIT(1)
   ) u_ru1 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[1]),
       .tready(s_ru_tready[1]),
       .tdata (s_ru_tdata[127:64]),
@@ -111,7 +114,7 @@ module bz_tbd;
       .UNIT(2)
   ) u_ru2 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[2]),
       .tready(s_ru_tready[2]),
       .tdata (s_ru_tdata[191:128]),
@@ -122,7 +125,7 @@ module bz_tbd;
       .UNIT(3)
   ) u_ru3 (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (source_rst_n),
       .tvalid(s_ru_tvalid[3]),
       .tready(s_ru_tready[3]),
       .tdata (s_ru_tdata[255:192]),
@@ -157,14 +160,17 @@ module bz_tbd;
   assert property (llr_held)
   else $error("[tbd] LLR beat changed or dropped while held by backpressure");
 
-  // From a random start the flops take their reset value only at the first
-  // clock edge, so this check starts after it.
-  bit reset_checks = 0;
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) reset_checks && !rst_n |-> !pready && s_ru_tready == 0 &&
-                   !m_llr_tvalid && !irq)
-  else $error("[tbd] port active while rst_n is low");
+  // Ports quiet from edge A to edge R and changing only at rising edges
+  bz_tb_reset_mon #(
+      .Width(6),
+      .Names("irq s_ru_tready[3:0] m_llr_tvalid")
+  ) u_reset_mon (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pready    (pready),
+      .handshakes({irq, s_ru_tready, m_llr_tvalid}),
+      .pslverr   (pslverr)
+  );
 
   // run settings
   string        case_dir;
@@ -179,6 +185,7 @@ module bz_tbd;
   int           ru_span_limit = 0;
   bit           reset_test = 0;
   int           reset_wait = 200000;
+  int           power_reset_edges = 0;
   string        ru_pace = "";
   int           ru_lead = -1;
   int           max_latency = 0;
@@ -345,6 +352,17 @@ module bz_tbd;
             default: $fatal(1, "[tbd] dribble of unit %0d in %s", unit, path);
           endcase
         end
+        "release": begin
+          if (words.size() != 4) $fatal(1, "[tbd] malformed release line in %s: %s", path, line);
+          unit = words[1].atoi();
+          case (unit)
+            0: u_ru0.set_release(words[2].atoi(), words[3].atoi());
+            1: u_ru1.set_release(words[2].atoi(), words[3].atoi());
+            2: u_ru2.set_release(words[2].atoi(), words[3].atoi());
+            3: u_ru3.set_release(words[2].atoi(), words[3].atoi());
+            default: $fatal(1, "[tbd] release of unit %0d in %s", unit, path);
+          endcase
+        end
         "bound_header": begin
           if (words.size() != 7) $fatal(1, "[tbd] malformed bound line in %s: %s", path, line);
           bound_order.push_back(frame_order(words[1].atoi(), words[2].atoi(), words[3].atoi()));
@@ -504,7 +522,10 @@ module bz_tbd;
     forever begin
       read_queue();
       if (queue_level == 0 && llr_beats >= u_sb.expected_beats() && sources_done()) break;
-      if (irq && late_rise.size() < rises_needed) reg_write(BZ_R_IRQ_STATUS, 1 << BZ_IRQ_RU_LATE);
+      // Count a rise that the edge monitor has not recorded yet, because the
+      // loop and the monitor wake on the same edge in either order.
+      if (irq && late_rise.size() + !irq_seen < rises_needed)
+        reg_write(BZ_R_IRQ_STATUS, 1 << BZ_IRQ_RU_LATE);
       repeat (PollGap) @(posedge clk);
     end
     if (rises_needed > 0) reg_write(BZ_R_IRQ_ENABLE, (1 << BZ_IRQ_W) - 1);
@@ -851,7 +872,8 @@ module bz_tbd;
   endfunction
 
   // Waits until LLRs flow while a radio unit is inside a frame, then resets
-  // between clock edges. The ports must drop before the next edge.
+  // a third of a period after an edge. The ports must hold up to edge A and
+  // drop just after it.
   task automatic cut_by_reset();
     int waited;
     waited = 0;
@@ -864,9 +886,11 @@ module bz_tbd;
     #0.7 rst_n = 1'b0;
     $display("[tbd] case %s: reset at cycle %0d after %0d LLR beats and %0d RU beats", case_name,
              bz_tbd_pkg::cycle, llr_beats, ru_beats);
+    repeat (2) @(posedge clk);
     #0.1;
+    source_rst_n = 1'b0;
     check(!pready && s_ru_tready == 0 && !m_llr_tvalid && !irq, $sformatf(
-          "0.1 ns into reset: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
+          "just after edge A: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
           pready,
           s_ru_tready,
           m_llr_tvalid,
@@ -874,13 +898,13 @@ module bz_tbd;
           ));
   endtask
 
-  // The first access after the release starts at once. Edges 1 and 2 after
-  // the release see no ready and no LLR valid, and the access completes at
-  // the edge after R.
+  // The first access after the release starts at once. Edges 1, 2 and R
+  // after the release see no ready and no LLR valid, and the access, extended
+  // through R, completes at the edge after R.
   task automatic probe_release();
-    for (int edge_index = 1; edge_index <= 3; edge_index++) begin
+    for (int edge_index = 1; edge_index <= 4; edge_index++) begin
       @(posedge clk);
-      if (edge_index <= 2) begin
+      if (edge_index <= 3) begin
         check(!pready && s_ru_tready == 0 && !m_llr_tvalid && !irq, $sformatf(
               "edge %0d after release: pready %0d ru_tready %b llr_tvalid %0d irq %0d",
               edge_index,
@@ -889,7 +913,7 @@ module bz_tbd;
               m_llr_tvalid,
               irq
               ));
-        check(psel && (penable == (edge_index == 2)), $sformatf(
+        check(psel && (penable == (edge_index >= 2)), $sformatf(
               "edge %0d after release: APB psel %0d penable %0d", edge_index, psel, penable));
       end else begin
         check(pready && psel && penable, $sformatf(
@@ -920,14 +944,18 @@ module bz_tbd;
     end
   end
 
+  // Rising edges that sampled rst_n low since its last fall
+  int reset_low_edges = 0;
+  always @(posedge clk) reset_low_edges <= rst_n ? 0 : reset_low_edges + 1;
+
   initial begin
     // From a random start a flop whose asynchronous reset input is already low
     // sees no falling edge, so the assertions wait for the first clock edge.
     $assertoff(0, u_dut);
     #0.1 rst_n = 1'b0;
-    @(posedge clk);
+    source_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1 $asserton(0, u_dut);
-    reset_checks = 1;
 
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "[tbd] +case_dir= is required");
     if (!$value$plusargs("case=%s", case_name)) case_name = case_dir;
@@ -935,8 +963,11 @@ module bz_tbd;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     if (sink_mode == "ready") ready_pct = 100;
     reset_test = $test$plusargs("reset_test");
+    u_reset_mon.block_name = "bz_distributed_top";
+    u_reset_mon.armed = reset_test;
     void'($value$plusargs("max_errors=%d", u_sb.max_errors));
     void'($value$plusargs("ru_pace=%s", ru_pace));
     void'($value$plusargs("ru_lead=%d", ru_lead));
@@ -974,9 +1005,25 @@ module bz_tbd;
     u_sink.configure(sink_mode, ready_pct, 0, 1, seed * 11 + 5);
     bz_tbd_pkg::clear();
 
-    repeat (10) @(posedge clk);
-    @(posedge clk);
+    // A short power-up reset holds rst_n low across exactly that many rising
+    // edges, counted from its fall, and releases it just after the last one.
+    if (power_reset_edges > 0) begin
+      wait (reset_low_edges >= power_reset_edges);
+    end else begin
+      repeat (10) @(posedge clk);
+      @(posedge clk);
+    end
     #0.3 rst_n = 1'b1;
+    source_rst_n = 1'b1;
+    if (power_reset_edges > 0) begin
+      check(reset_low_edges == power_reset_edges, $sformatf(
+            "power-up reset held low across %0d rising edges instead of %0d",
+            reset_low_edges,
+            power_reset_edges
+            ));
+      $display("[tbd] case %s: power-up reset held low across %0d rising edges", case_name,
+               reset_low_edges);
+    end
 
     if (reset_test) begin
       fork : first_run
@@ -989,6 +1036,7 @@ module bz_tbd;
       restart_models();
       @(posedge clk);
       #0.3 rst_n = 1'b1;
+      source_rst_n = 1'b1;
       fork
         probe_release();
       join_none
@@ -1016,6 +1064,11 @@ module bz_tbd;
       u_sb.final_check();
     end
     report_measurements();
+    if (reset_test)
+      check(u_reset_mon.failures == 0 && u_reset_mon.releases == 2 && u_reset_mon.quiet_edges > 0 &&
+            u_reset_mon.changes > 0, $sformatf(
+            "%0d port timing failures, %0d releases, %0d edges in reset, %0d output changes",
+            u_reset_mon.failures, u_reset_mon.releases, u_reset_mon.quiet_edges, u_reset_mon.changes));
 
     $display("[tbd] case %s: %0d cycles, %0d RU beats, %0d LLR beats, %0d stalled LLR cycles",
              case_name, bz_tbd_pkg::cycle, ru_beats, llr_beats, u_sink.stall_cycles);

@@ -160,6 +160,18 @@ module bz_ce_in (
   wire [IN_BUF_ADDR_W:0] in_buf_level;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Ready and the buffer's push open one edge after the reset release, from
+  // a flop so that no path runs from rst_n to the port
+  reg in_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_live_q <= 1'b0;
+    end else begin
+      in_live_q <= 1'b1;
+    end
+  end
+
   bz_fifo #(
       .WIDTH (IN_BUF_W),
       .DEPTH (IN_BUF_DEPTH),
@@ -167,7 +179,7 @@ module bz_ce_in (
   ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (s_pil_tvalid && rst_n),
+      .fifo_in_valid (s_pil_tvalid && in_live_q),
       .fifo_in_ready (in_buf_in_ready),
       .fifo_in_data  ({s_pil_tlast, s_pil_tuser, s_pil_tdata}),
       .fifo_out_valid(in_buf_valid),
@@ -176,8 +188,7 @@ module bz_ce_in (
       .fifo_level    (in_buf_level)
   );
 
-  // Ready follows the synchronized reset
-  assign s_pil_tready = rst_n && in_buf_in_ready;
+  assign s_pil_tready = in_live_q && in_buf_in_ready;
 
   // First beat of a waiting packet
   assign in_pkt_tag = in_buf_user[CE_BLK_W+:CE_TAG_W];
@@ -327,8 +338,10 @@ module bz_ce_in (
   assign in_err_inc   = {{(IN_ERR_INC_W - 1) {1'b0}}, in_err_q};
 
   // Slot record and block set-up
-  always @(posedge clk) begin
-    if (in_take_a) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_slot_rec_q <= {CE_REC_W{1'b0}};
+    end else if (in_take_a) begin
       in_slot_rec_q <= ctrl_desc_rec;
     end
   end
@@ -403,8 +416,10 @@ module bz_ce_in (
     end
   end
 
-  always @(posedge clk) begin
-    if (in_erase_head) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tok_rec_q <= {CE_REC_W{1'b0}};
+    end else if (in_erase_head) begin
       in_tok_rec_q <= ctrl_desc_rec | ({{(CE_REC_W - 1) {1'b0}}, 1'b1} << CE_REC_ERASED_BIT);
     end else if (in_erase_slot) begin
       in_tok_rec_q <= in_slot_rec_q | ({{(CE_REC_W - 1) {1'b0}}, 1'b1} << CE_REC_ERASED_BIT);
@@ -420,20 +435,22 @@ module bz_ce_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q  <= {(IN_LAT - 1) {1'b0}};
+      in_wblk_q   <= {(IN_LAT - 1) {1'b0}};
       in_done_q   <= {(IN_LAT - 1) {1'b0}};
       in_valid_s5 <= 1'b0;
+      in_wblk_s5  <= 1'b0;
       in_done_s5  <= 1'b0;
     end else begin
       in_valid_q  <= {in_valid_q[IN_LAT-2:1], in_fire};
+      in_wblk_q   <= {in_wblk_q[IN_LAT-2:1], in_wr_blk_q};
       in_done_q   <= {in_done_q[IN_LAT-2:1], in_slot_done};
       in_valid_s5 <= in_valid_q[IN_LAT-1];
+      in_wblk_s5  <= in_wblk_q[IN_LAT-1];
       in_done_s5  <= in_done_q[IN_LAT-1];
     end
   end
 
   always @(posedge clk) begin
-    in_wblk_q  <= {in_wblk_q[IN_LAT-2:1], in_wr_blk_q};
-    in_wblk_s5 <= in_wblk_q[IN_LAT-1];
     in_addr_s1 <= in_beat_q;
     in_addr_s2 <= in_addr_s1;
     in_addr_s3 <= in_addr_s2;

@@ -1,8 +1,10 @@
 // One radio-unit stream of the combiner: skew FIFO, frame position and
 // header classification. A header at the head is compared with the loader
-// and ingress cursors. Frames that are behind either cursor, or carry an
-// unknown kind or block, are discarded through TLAST by the lane itself;
-// the combiner pops the others in lockstep or asks the lane to drop them.
+// and ingress cursors, and a z header's block with the block count of the
+// queued slot that its tag names. Frames that are behind either cursor, or
+// carry an unknown kind or block, are discarded through TLAST by the lane
+// itself. The combiner pops the others in lockstep or asks the lane to drop
+// them.
 module bz_comb_lane (
     clk,
     rst_n,
@@ -15,7 +17,8 @@ module bz_comb_lane (
     lane_in_open,
     lane_in_tag,
     lane_in_blk,
-    lane_in_nblk,
+    lane_tail_tag,
+    lane_queue_nblk,
     lane_pop,
     lane_drop,
     lane_g_hit,
@@ -44,7 +47,8 @@ module bz_comb_lane (
   input wire lane_in_open;
   input wire [BZ_TAG_W-1:0] lane_in_tag;
   input wire [BZ_BLK_W-1:0] lane_in_blk;
-  input wire [BZ_BLK_W-1:0] lane_in_nblk;
+  input wire [BZ_TAG_W-1:0] lane_tail_tag;
+  input wire [BZ_QDEPTH*BZ_BLK_W-1:0] lane_queue_nblk;
   input wire lane_pop;
   input wire lane_drop;
   output wire lane_g_hit;
@@ -70,7 +74,19 @@ module bz_comb_lane (
   wire [COMB_FIFO_AW:0] lane_fifo_level;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign s_tready = rst_n && lane_fifo_in_ready;
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port
+  reg lane_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_live_q <= 1'b0;
+    end else begin
+      lane_live_q <= 1'b1;
+    end
+  end
+
+  assign s_tready = lane_live_q && lane_fifo_in_ready;
 
   bz_fifo #(
       .WIDTH (COMB_BEAT_W),
@@ -92,7 +108,8 @@ module bz_comb_lane (
   // flops here rather than behind the FIFO's read multiplexer, which kept the
   // block-context write from closing at 480 MHz.
   reg lane_head_valid_q;
-  reg [COMB_BEAT_W-1:0] lane_head_q;
+  reg lane_head_last_q;
+  reg [BZ_RU_W-1:0] lane_head_q;
 
   assign lane_fifo_read = lane_fifo_out_valid && (!lane_head_valid_q || lane_head_pop);
 
@@ -104,14 +121,22 @@ module bz_comb_lane (
     end
   end
 
-  always @(posedge clk) begin
-    if (lane_fifo_read) begin
-      lane_head_q <= lane_fifo_out_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_head_last_q <= 1'b0;
+    end else if (lane_fifo_read) begin
+      lane_head_last_q <= lane_fifo_out_data[COMB_BEAT_W-1];
     end
   end
 
-  assign lane_data = lane_head_q[BZ_RU_W-1:0];
-  assign lane_last = lane_head_q[COMB_BEAT_W-1];
+  always @(posedge clk) begin
+    if (lane_fifo_read) begin
+      lane_head_q <= lane_fifo_out_data[BZ_RU_W-1:0];
+    end
+  end
+
+  assign lane_data = lane_head_q;
+  assign lane_last = lane_head_last_q;
 
   // Frame position
   reg  lane_in_frame_q;
@@ -138,24 +163,31 @@ module bz_comb_lane (
   wire lane_in_behind = lane_in_diff[BZ_TAG_W-1];
   wire lane_in_ahead = !lane_in_equal && !lane_in_behind;
 
-  wire lane_blk_valid = (lane_blk < lane_in_nblk);
+  // Block count of the slot that the tag names. The tail is one past the
+  // newest slot, and every entry up to four behind it still holds its own
+  // slot's record. Older tags are behind the ingress cursor and stale anyway.
+  wire [BZ_TAG_W-1:0] lane_tail_diff = lane_tail_tag - lane_tag;
+  wire lane_queued = (lane_tail_diff != {BZ_TAG_W{1'b0}}) &&
+      (lane_tail_diff <= BZ_QDEPTH[BZ_TAG_W-1:0]);
+  wire [BZ_BLK_W-1:0] lane_tag_nblk = lane_queue_nblk[lane_tag[COMB_QIDX_W-1:0]*BZ_BLK_W+:BZ_BLK_W];
+  wire lane_blk_valid = (lane_blk < lane_tag_nblk);
 
-  // Classification against the cursors
+  // Classification against the cursors. A z header with a block beyond its
+  // slot's count is a framing error before it can count as a later frame.
   wire lane_g_stale = lane_kind_g && lane_ld_behind;
   wire lane_z_stale = lane_kind_z && (lane_in_behind ||
       (lane_in_equal && (lane_blk < lane_in_blk)));
-  wire lane_z_bad = lane_kind_z && lane_in_open && lane_in_equal &&
-      (lane_blk >= lane_in_blk) && !lane_blk_valid;
+  wire lane_z_bad = lane_kind_z && !lane_z_stale && lane_queued && !lane_blk_valid;
   wire lane_kind_bad = !lane_kind_g && !lane_kind_z;
 
   assign lane_g_hit = lane_hdr && lane_kind_g && lane_ld_open && lane_ld_equal;
   assign lane_g_past = lane_hdr && lane_ld_open &&
-      ((lane_kind_g && lane_ld_ahead) || (lane_kind_z && !lane_ld_behind));
+      ((lane_kind_g && lane_ld_ahead) || (lane_kind_z && !lane_ld_behind && !lane_z_bad));
   assign lane_z_hit = lane_hdr && lane_kind_z && lane_in_open && lane_in_equal &&
       (lane_blk == lane_in_blk);
   // A G frame of a later slot follows every z frame of the ingress slot
   assign lane_z_past = lane_hdr && lane_in_open && ((lane_kind_g && lane_in_ahead) ||
-      (lane_kind_z && (lane_in_ahead || (lane_in_equal && (lane_blk > lane_in_blk) && lane_blk_valid))));
+      (lane_kind_z && !lane_z_bad && (lane_in_ahead || (lane_in_equal && (lane_blk > lane_in_blk)))));
   assign lane_head = lane_hdr;
 
   assign lane_bad = lane_hdr && (lane_kind_bad || lane_z_bad);

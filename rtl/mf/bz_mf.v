@@ -103,14 +103,24 @@ module bz_mf (
   wire [MF_FIFO_AW:0] mf_fifo_level;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Ready follows the synchronized reset. A first beat also needs a loaded
-  // slot at the cursor and a z buffer, and no beat is taken while the framer
-  // waits for the next slot's descriptor.
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port. A first beat also needs a loaded slot at the
+  // cursor and a z buffer, and no beat is taken while the framer waits for the
+  // next slot's descriptor.
+  reg mf_live_q;
   reg [1:0] mf_state_q;
   wire mf_wait_slot = (mf_state_q == MF_ST_SLOT) && !ctrl_in_valid;
   wire mf_push = s_ant_tvalid && s_ant_tready;
 
-  assign s_ant_tready = rst_n && mf_fifo_in_ready && !mf_wait_slot &&
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_live_q <= 1'b0;
+    end else begin
+      mf_live_q <= 1'b1;
+    end
+  end
+
+  assign s_ant_tready = mf_live_q && mf_fifo_in_ready && !mf_wait_slot &&
       (mf_pkt_q || (ctrl_in_valid && (seq_zb_free || mf_spare_valid_q)));
 
   always @(posedge clk or negedge rst_n) begin
@@ -348,19 +358,25 @@ module bz_mf (
     if (!rst_n) begin
       mf_valid_s1 <= 1'b0;
       mf_end_s1   <= 1'b0;
+      mf_beat_s1  <= {MF_CNT_W{1'b0}};
+      mf_plane_s1 <= 1'b0;
+      mf_gbuf_s1  <= {MF_GBUF_W{1'b0}};
+      mf_zbuf_s1  <= {MF_ZBUF_W{1'b0}};
     end else begin
       mf_valid_s1 <= mf_inject;
       mf_end_s1   <= mf_blk_end;
+      if (mf_inject) begin
+        mf_beat_s1 <= mf_start ? {MF_CNT_W{1'b0}} : mf_cnt_q;
+        mf_plane_s1 <= ctrl_in_plane;
+        mf_gbuf_s1 <= ctrl_in_gbuf;
+        mf_zbuf_s1 <= mf_start ? mf_new_zbuf : mf_blk_zbuf_q;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (mf_inject) begin
       mf_y_s1 <= mf_fifo_out_data[BZ_AXIS_W-1:0];
-      mf_beat_s1 <= mf_start ? {MF_CNT_W{1'b0}} : mf_cnt_q;
-      mf_plane_s1 <= ctrl_in_plane;
-      mf_gbuf_s1 <= ctrl_in_gbuf;
-      mf_zbuf_s1 <= mf_start ? mf_new_zbuf : mf_blk_zbuf_q;
     end
   end
 
@@ -470,8 +486,10 @@ module bz_mf (
     end
   end
 
-  always @(posedge clk) begin
-    if (mf_hov_load) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_hov_q <= {MF_CTXQ_W{1'b0}};
+    end else if (mf_hov_load) begin
       mf_hov_q <= mf_ctxq_out_data;
     end
   end

@@ -95,7 +95,9 @@ module bz_pc_load (
   // Descriptor queue head
   input wire ctl_desc_valid;
   input wire [PC_DESC_W-1:0] ctl_desc;
+  // verilator lint_off UNUSEDSIGNAL
   input wire [LD_LEVEL_W-1:0] ctl_desc_level;
+  // verilator lint_on UNUSEDSIGNAL
   output wire ld_desc_take;
 
   // Gram words and tokens to the inverse
@@ -175,9 +177,8 @@ module bz_pc_load (
   wire ld_tag_equal = (ld_tag_diff == {PC_TAG_W{1'b0}});
   wire ld_tag_behind = ld_tag_diff[PC_TAG_W-1];
   wire ld_tag_ahead = !ld_tag_equal && !ld_tag_behind;
-  wire ld_ahead_queued = ({1'b0, ctl_desc_level} > ld_tag_diff);
 
-  // The queue head and level are stale in the cycle of a registered pop,
+  // The queue head is stale in the cycle of a registered pop,
   // so the framer makes no decision on them in that cycle
   reg ld_desc_take_q;
   wire ld_desc_fresh = ctl_desc_valid && !ld_desc_take_q;
@@ -215,7 +216,19 @@ module bz_pc_load (
     endcase
   end
 
-  assign s_chn_tready = rst_n && ld_ready;
+  // Ready opens one edge after the reset release, from a flop so that no path
+  // runs from rst_n to the port
+  reg ld_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_live_q <= 1'b0;
+    end else begin
+      ld_live_q <= 1'b1;
+    end
+  end
+
+  assign s_chn_tready = ld_live_q && ld_ready;
 
   wire ld_fire = s_chn_tvalid && s_chn_tready;
 
@@ -247,8 +260,9 @@ module bz_pc_load (
   wire ld_loaded = ld_load_beat && s_chn_tlast && ld_at_last;
   wire ld_erase = ld_load_beat && (s_chn_tlast != ld_at_last);
   wire ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
-  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && ld_ahead_queued &&
-      !ld_desc_take_q;
+  // A skip does not wait for the descriptor of the packet's tag, because a
+  // full queue of the slots in front would never let it be pushed
+  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && !ld_desc_take_q;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
@@ -499,11 +513,19 @@ module bz_pc_load (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_row_first_q <= 1'b0;
+      ld_row_emit_q <= 1'b0;
+    end else if (ld_row_done) begin
+      ld_row_first_q <= (ld_beat_idx[5:3] == 3'd0);
+      ld_row_emit_q <= ld_complete;
+    end
+  end
+
   always @(posedge clk) begin
     if (ld_row_done) begin
       ld_row_q <= ld_row_in;
-      ld_row_first_q <= (ld_beat_idx[5:3] == 3'd0);
-      ld_row_emit_q <= ld_complete;
     end else if (ld_upd_active_q) begin
       ld_row_q <= {{PC_HWORD_W{1'b0}}, ld_row_q[PC_HROW_W-1:PC_HWORD_W]};
     end
@@ -547,9 +569,16 @@ module bz_pc_load (
   wire ld_norm_busy;
   // verilator lint_on UNUSEDSIGNAL
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_sc_mask_q <= {PC_MASK_W{1'b0}};
+    end else if (ld_complete) begin
+      ld_sc_mask_q <= ld_cur_mask;
+    end
+  end
+
   always @(posedge clk) begin
     if (ld_complete) begin
-      ld_sc_mask_q  <= ld_cur_mask;
       ld_sc_alpha_q <= ld_cur_alpha;
     end
   end
@@ -666,14 +695,12 @@ module bz_pc_load (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ld_rec_push_q <= 1'b0;
+      ld_rec_q <= {PC_SLOT_W{1'b0}};
     end else begin
       ld_rec_push_q <= ld_slot_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ld_slot_end) begin
-      ld_rec_q <= ld_rec;
+      if (ld_slot_end) begin
+        ld_rec_q <= ld_rec;
+      end
     end
   end
 
