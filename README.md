@@ -100,8 +100,15 @@ make gl                                       # synthesized central and estimato
 ## Measured results
 
 Every figure names the make target that produced it and says whether it came
-from the RTL or from the bit-accurate model. All were taken on the released
-RTL unless the text says otherwise.
+from the RTL or from the bit-accurate model. The accuracy, line-rate and
+latency figures of the three blocks were taken before this release's reset
+and stream-fault changes and were not run again. Those changes touch the
+reset, the control flags that now take it, the combiner's handling of
+absent radio units and the precoder loader's skip, none of which moves a
+beat in a fault-free run at line rate, and every top-level and chained run
+of `make test` matches the models bit for bit on the final RTL. The tests,
+coverage, proofs, mutants, synthesis, layouts and gate-level runs are of the
+final RTL.
 
 ### Accuracy (model)
 
@@ -165,10 +172,14 @@ flight and check input backpressure and latency:
 
 ### Bit-exact agreement (RTL)
 
-`make test` runs the model tests (266), the reciprocal, solver, scalar and
-transform unit testbenches, 34 central top-level runs over 28 cases and 22
-distributed runs over 20 cases. Every run starts from a random initial state,
-with the bound checkers' assertions on. The RTL matched the model bit for bit
+`make test` runs the model tests (288), the reciprocal, solver, scalar and
+transform unit testbenches, 51 central top-level runs over 28 cases and 46
+distributed runs over 28 cases, on the final RTL. Every run starts from a
+random initial state, with the bound checkers' assertions on. The runs
+include a reset in mid-traffic in each build, with `rst_n` falling between
+two clock edges and a monitor that fails the run when any port output
+changes between edges, and 16 short power-up resets in each build, held low
+across two or three edges from sixteen starting states. The RTL matched the model bit for bit
 on every block of these runs and of the `make measure-perf` and
 `make measure-perf-dist` runs, in LLRs, status and counters. Two central runs,
 `switch_n256_n64` and `switch_n256_n128`, fail their backpressure check (see
@@ -186,7 +197,7 @@ the scalars of the next pass, against a budget of 10.
 
 | Target | Result |
 |---|---|
-| `make coverage` | Verilator line points 661 of 662 (99.8 %) and branch points 1,054 of 1,058 (99.6 %) over both builds' 54 runs at commit 6663dd7, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit |
+| `make coverage` | Verilator line points 680 of 681 (99.9 %) and branch points 1,114 of 1,118 (99.6 %) over both builds' 95 runs on the final RTL, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit. Of the seven other cover points of the bound checkers, the sequencer checker's `c_three_slots` is not hit in the distributed runs |
 | `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
 | `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
@@ -215,7 +226,9 @@ mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
 `make synth` was run again at commit 3df9d55, with the H^H read registered
 and the normalize path's rounding add split over two stages. It gave
 1,407,719 cells, 266,261 registers and 556,224 um2, and a worst data-pin setup
-slack of +110.9 ps with no failing endpoint of 287,733.
+slack of +110.9 ps with no failing endpoint of 287,733. On the final RTL of
+this release it gives 1,397,453 cells, 266,242 registers and 555,432 um2, and
++61.0 ps with no failing endpoint of 288,605.
 
 ### Layout, equivalence and gate level (RTL, outside CI)
 
@@ -227,9 +240,9 @@ million cells, so it is laid out unit by unit. The solver (about 720,000
 cells) is laid out by its front end, its first and last LDL columns (column
 0, `make pnr-sol_col`, and column 7, `make pnr-sol_col7`) and its back end,
 and the distributed build's normalize path as a part of the channel unit
-(`chan_dnorm`). The transform engine is to be laid out whole, with its
-input buffer and output registers (`make pnr-xform`). DRC is the router's own check, and no KLayout
-DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
+(`chan_dnorm`). The transform engine is laid out whole, with its input
+buffer and output registers (`make pnr-xform`). DRC is the router's own
+check, and no KLayout DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
 unit's RTL from reset, with registers matched freely and the RAM macros
 compared at their pins.
 
@@ -265,37 +278,43 @@ paths and between registers alone. It also counts the set and clear pins
 that are not tied off and the checks on them, because an empty report would
 otherwise look like a pass. A layout fails on a negative figure, on a pin
 without its check or on a missing figure, and a unit without such pins
-reads none. The layouts in the table below were made while `rst_n` was still
-left out of timing, so they have no recovery or removal figures.
+reads none.
 
-The layouts below come from two RTL commits, each named in the table's RTL
-column. Most were made from 8ee5b23, the normalize path's extra stage. Two
-later changes did not get every unit laid out again: ctrl (and the
-estimator's control unit) were laid out again from cb348c2, whose APB
-response comes from flops, and the normalize path's rounding add was split
-once more in 3df9d55, which neither `make pnr-chan_dnorm` nor `make pnr-chan`
-has seen (its synthesis alone, `make synth-unit`, gives +125.4 ps). So the
-table is not from one commit of the final RTL (see the known issues). The
-sign-off figures of ctrl, seq and the solver column were taken again by
-`make pnr-signoff-UNIT` once the port clock was aligned on the routed
-tree. Earlier attempts with
-one fixed port clock for every unit (540 and 720 ps) are not listed. RTL
-figures, slacks in ps, area with the macros. Every listed layout has every
-net routed.
+The table below lists the layouts of every unit of the three blocks with
+these constraints, all from the final RTL of this release. The RTL column
+names the commit each layout was made from, and no file of the unit changed
+after it. Every listed layout has every net routed, and every routed
+netlist was proved equal to its RTL by `make equiv-UNIT`, except where the
+Equivalence column says otherwise. Slacks are in ps and area includes the
+macros. A miss lists its failing paths, and the known issues give the
+reasons.
 
-| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| ctrl | `make pnr-ctrl` | 8,555 | 1,091 | +145.3 | +44.0 | +600.9 | +22.8 | 0 | proved | cb348c2 | pass (second attempt, APB response from flops; the first, at 8ee5b23, missed setup by 301.4 ps on the APB path through the unit) |
-| chan | `make pnr-chan` | 261,282 | 343,868 | +21.7 | +19.1 | +308.2 | -0.8 | 0 | proved | 8ee5b23 | misses: hold -0.8 ps at BC on two paths from `norm_word_s6` into RAM macros with a 50 ps hold time (first attempt; the second, with a 45 ps hold margin, stopped in the clock-tree repair at the buffer cap after 99,274 hold buffers) |
-| mf | `make pnr-mf` | | | | | | | | | | not laid out, no time left |
-| seq | `make pnr-seq` | 106,873 | 42,588 | +195.7 | +26.9 | +379.5 | +15.5 | 0 | proved | 8ee5b23 | pass |
-| solver front end | `make pnr-sol_front` | 104,904 | 13,401 | +209.6 | +27.1 | +592.3 | +16.4 | 0 | proved | 8ee5b23 | pass |
-| solver column 0 | `make pnr-sol_col` | 170,106 | 21,072 | +112.0 | +32.0 | +374.1 | +8.5 | 0 | proved | 8ee5b23 | pass |
-| solver back end | `make pnr-sol_back` | 98,855 | 13,183 | +264.9 | +25.8 | +647.2 | +14.5 | 0 | proved | 8ee5b23 | pass |
-| xform | `make pnr-xform` | | | | | | | | | | not laid out, no time left |
-| demap | `make pnr-demap` | 84,159 | 15,678 | -314.7 | +56.1 | -232.7 | +15.3 | 0 | proved | 8ee5b23 | misses: setup -314.7 ps at WC, setup -232.7 ps at BC (handshake and side-buffer read through the unit) |
-| comb | `make pnr-comb` | 82,077 | 10,431 | -228.9 | +29.6 | -189.1 | +21.3 | 0 | proved | 8ee5b23 | misses: setup -228.9 ps at WC, setup -189.1 ps at BC (handshakes through the unit) |
-| chan normalize path (distributed) | `make pnr-chan_dnorm` | 120,570 | 53,864 | +145.7 | +31.3 | +429.3 | +17.0 | 0 | proved | 8ee5b23 | pass (second attempt, hold buffer cap 40 %) |
+| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC / BC | Removal WC / BC | DRC | Equivalence | RTL | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ctrl | `make pnr-ctrl` | 8,492 | 1,089 | +143.3 | +28.8 | +580.7 | +23.0 | +878.4 / +949.8 | +51.8 / +51.2 | 0 | proved | a530438 | pass |
+| chan | `make pnr-chan` | 270,242 | 344,318 | -76.9 | +10.8 | +151.7 | +4.9 | +3.7 / +181.7 | +272.3 / +491.4 | 0 | proved | 92f1738 | misses setup: -76.9 ps at WC from `s_chn_tvalid` into the write enables of the input FIFO, and -6.5 ps between registers on the same enables (first attempt, see the known issues) |
+| mf | `make pnr-mf` | 224,684 | 28,424 | -280.6 | +38.7 | -215.7 | +13.3 | +597.8 / +716.0 | +48.1 / +139.7 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`ctrl_in_desc` to `mf_zb_take`, `ctrl_in_valid` to `s_ant_tready`, `seq_blk_ready` to `mf_blk_valid`), first layout of the unit |
+| seq | `make pnr-seq` | 108,922 | 42,741 | +160.0 | +21.1 | +379.9 | +15.0 | +406.0 / +502.3 | +267.5 / +351.2 | 0 | proved | 92f1738 | pass |
+| solver front end | `make pnr-sol_front` | 103,873 | 13,369 | +213.3 | +26.0 | +566.4 | +16.7 | +642.6 / +753.4 | +40.5 / +125.4 | 0 | proved | 92f1738 | pass |
+| solver column 0 | `make pnr-sol_col` | 172,341 | 21,335 | +109.6 | +45.7 | +324.9 | +14.7 | +109.6 / +324.9 | +91.8 / +239.3 | 0 | proved | 4094e8c | pass |
+| solver column 7 | `make pnr-sol_col7` | 82,875 | 10,232 | +185.5 | +53.2 | +422.3 | +13.1 | +241.0 / +422.3 | +86.3 / +211.5 | 0 | proved | 1a19c5f | pass (column RTL unchanged since its commit) |
+| solver back end | `make pnr-sol_back` | 98,465 | 13,162 | +253.5 | +26.3 | +652.6 | +16.8 | +714.8 / +824.5 | +69.2 / +104.9 | 0 | proved | 1a19c5f | pass (RTL unchanged since its commit) |
+| xform | `make pnr-xform` | 194,860 | 34,644 | +219.3 | +36.0 | +449.2 | +15.2 | +333.0 / +495.3 | +255.8 / +317.9 | 0 | proved | 4094e8c | pass, first layout of the whole engine |
+| demap | `make pnr-demap` | 83,582 | 15,597 | -353.1 | +37.3 | -255.1 | +17.0 | +501.1 / +711.1 | +116.9 / +137.6 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`xf_i_pt` to `dm_i_ready`, `dm_sb_wr_en` and `dm_sb_rd_en`) |
+| comb | `make pnr-comb` | 82,419 | 10,472 | -234.9 | +29.9 | -191.4 | +13.4 | +654.3 / +784.7 | +114.6 / +127.0 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, `ctrl_in_erased`) |
+| chan normalize path (distributed) | `make pnr-chan_dnorm` | 121,152 | 53,939 | +66.6 | +27.6 | +463.5 | +16.8 | +394.5 / +567.1 | +176.6 / +253.0 | 0 | proved | 92f1738 | pass (hold buffer cap 40 %) |
+| ce_ctrl | `make pnr-ce_ctrl` | 3,772 | 483 | +189.9 | +43.2 | +614.4 | +23.9 | +933.1 / +971.2 | +80.0 / +68.1 | 0 | proved | a530438 | pass |
+| ce_in | `make pnr-ce_in` | 43,315 | 60,135 | -222.3 | +32.2 | -185.5 | +13.3 | +704.7 / +726.5 | +218.5 / +270.3 | 0 | proved | a530438 | misses setup only on the path from port to port `ctrl_desc_valid` to `in_desc_pop` |
+| ce_idft | `make pnr-ce_idft` | 341,884 | 49,549 | -222.4 | -7.4 | -185.5 | -26.0 | +474.6 / +619.2 | +178.8 / +222.7 | 0 | proved | 85c1874 | misses: setup on the path from port to port `ctrl_stat_room` to `idft_tok_ready`, and hold on delay-line flops after the repair stopped at the flow's buffer cap (first attempt; the second, with the cap at 40 %, was lost when the disk filled) |
+| ce_noise | `make pnr-ce_noise` | 5,696 | 699 | +110.7 | +40.3 | +575.0 | +24.2 | +861.9 / +943.5 | +74.1 / +62.4 | 0 | proved | 85c1874 | pass |
+| ce_dft | `make pnr-ce_dft` | 348,253 | 103,723 | +248.8 | +13.6 | +478.4 | -5.9 | +386.6 / +541.3 | +259.4 / +325.1 | 0 | proved | 85c1874 | misses hold by 5.9 ps at BC on delay-line flops after the repair stopped at the flow's buffer cap (first attempt; the second, with the cap at 40 %, had not finished at the deadline) |
+| ce_out | `make pnr-ce_out` | 14,336 | 220,908 | +270.8 | +57.8 | +429.3 | +11.9 | +331.8 / +480.2 | +88.7 / +287.6 | 0 | proved | 85c1874 | pass (hold margin 45 ps) |
+| pc_ctrl | `make pnr-pc_ctrl` | 16,178 | 2,203 | +149.0 | +32.1 | +597.8 | +20.1 | +677.8 / +845.5 | +79.7 / +72.3 | 0 | proved | a530438 | pass |
+| pc_load | `make pnr-pc_load` | 206,659 | 296,963 | -246.1 | +31.3 | +186.3 | -6.7 | +127.3 / +283.4 | +351.2 / +465.6 | 0 | proved | a530438 | misses: setup on `ld_c_word` from the C-word FIFO's read pointer (an output path) and on `s_chn_tuser` into the fill flags, hold at BC into the H plane macros (first attempt with these constraints) |
+| pc_inv | `make pnr-pc_inv` | 313,056 | 65,346 | +222.6 | +60.2 | +474.8 | +8.6 | +281.4 / +528.2 | +190.0 / +254.5 | 0 | not run | 92f1738 | pass, first layout of the final RTL |
+| pc_pow | `make pnr-pc_pow` | 289,179 | 38,649 | +255.5 | +15.8 | +711.5 | +8.3 | +700.9 / +773.9 | +30.4 / +120.5 | 0 | proved | 92f1738 | pass |
+| pc_sym | `make pnr-pc_sym` | 80,086 | 10,354 | +240.9 | +55.7 | +610.8 | +17.8 | +746.4 / +842.3 | +99.8 / +115.4 | 0 | proved | 92f1738 | pass |
+| pc_ant | `make pnr-pc_ant` | 216,686 | 29,353 | +230.3 | +7.2 | +618.9 | +17.6 | +486.5 / +673.5 | +96.6 / +150.0 | 0 | proved | 85c1874 | pass |
 
 The sequencer and the transform engine route because the layout reads copies
 of the two register-file macro views with their M4 blockage over the whole
@@ -322,35 +341,33 @@ A connection whose receiving port has no timed path behind it fails, because
 the logic there is untimed. A driving port without a timed path is a
 constant and is only noted.
 
-The figures that follow were taken before these two changes, with column 0
-timing every column. The connection that was worst with the old constraints, `fr_p_s8` of
-the solver's front end to the column's `col_p_in` (-305.8 ps), now leaves
-985.8 ps. On the layouts of the table it timed 94 connections, and every one
-leaves at least 150 ps for the wire: the least is 812.9 ps
-(`ctrl.ctrl_in_desc` to `comb.ctrl_in_desc`). It still fails. 12 connections
-have a path through a unit from port to port (see the known issues), 45 touch
-the solver's own logic around its parts (its input stage, the three
-`bz_sol_hold` delay lines and its output stage), which has no layout, and 82
-touch a unit without a layout (ce_dft 12, ce_idft 21, mf 28, xform 21).
+On the layouts of the table `make budget-check` timed 287 connections of
+the four tops, and every one leaves at least 150 ps for the wire: the least
+is 463.1 ps (`seq.seq_g_rd_en` to `chan.seq_g_rd_en`). The connection that
+was worst with the old constraints, `fr_p_s8` of the solver's front end to
+the column's `col_p_in`, leaves 861.7 ps. The check still fails, on 77
+connections: 27 have a path through a unit from port to port (mf 7, demap
+11, comb 5, ce_in 2, ce_idft 2), 45 touch the solver's own logic around its
+parts (its input stage, the three `bz_sol_hold` delay lines and its output
+stage), which has no layout, and 5 end at a receiving port with no timed
+path behind it (see the known issues).
 
-`make gl` runs the synthesized central netlist in the simulator with the
-PDK's cell models. Started from X, it leaves reset with every TVALID and
-TREADY, PREADY, PSLVERR and the interrupt known (`gl-reset`), and it passes
-the `smoke` case against the model (`gl-smoke`). Both were run on the netlist
-of commit e3edafb from `make synth` (1,399,275 cells, +36.9 ps at data pins),
-and both pass again on the netlist of commit 3df9d55 (1,407,719 cells), where
-the smoke case took about three minutes of CPU time and 2.6 GB.
+`make gl` runs the synthesized netlists of the three blocks in the simulator
+with the PDK's cell models, on the final RTL of this release. Each is made by
+`make synth`, `make synth-estimator` or `make synth-precoder` at the slow
+corner, and each run starts from X with rst_n low. Every reset run checks
+that every TVALID and TREADY, PREADY, PSLVERR and the interrupt are known
+for 400 cycles after the release, and every smoke run matches its model.
 
-`make gl` runs the estimator's netlist in the same way. `make synth-estimator`
-builds it as `make synth` builds the central one, and on commit f364c16 it
-gave the figures of `make synth-unit SYN_UNIT=bz_ce_top` (510,440 cells,
-+100.9 ps at data pins). Started from X, the netlist leaves reset with
-s_pil_tready, m_chn_tvalid, PREADY, PSLVERR and the interrupt known for 400
-cycles (`gl-ce-reset`), and it passes the estimator testbench's `smoke` case,
-one slot at N = 64 whose 4,096 channel beats and status entry match the model
-(`gl-ce-smoke`). The smoke case runs 10,863 cycles in about one minute of CPU
-time and 1 GB of memory, and the reset run in about 11 seconds.
+| Netlist | Cells | Data-pin setup slack | Reset from X | Smoke case |
+|---|---|---|---|---|
+| `bz_central_top` (`make synth`) | 1,397,453 | +61.0 ps, 0 of 288,605 failing | `gl-reset` pass | `gl-smoke` pass (`smoke`, two N = 64 blocks) |
+| `bz_ce_top` (`make synth-estimator`) | 507,811 | +68.3 ps, 0 of 128,367 failing | `gl-ce-reset` pass | `gl-ce-smoke` pass (one slot at N = 64, 4,096 channel beats) |
+| `bz_pc_top` (`make synth-precoder`) | 803,383 | +34.8 ps, 0 of 158,368 failing | `gl-pc-reset` pass | `gl-pc-smoke` pass (`dv/gl/pc_smoke.json`, one slot, one block) |
 
+`make sdc-check` read the constraints cleanly on the estimator's netlist, where
+the reset exception at the top matches the synchronizer's first flop
+(`u_rst_sync.rst_meta_q`) and nothing else.
 
 ## Channel estimator
 
@@ -443,12 +460,13 @@ counter matches the model.
 | 128 | 0 | 2,246 cycles | 18,797 | 20,500 |
 | 256 | 0 | 4,424 cycles (limit 5,000) | 37,486 | 40,000 |
 
-Bit-exact agreement (RTL): `make test-ce-top` runs 27 cases (36 runs) against
+Bit-exact agreement (RTL): `make test-ce-top` runs 29 cases (52 runs) against
 the model, among them every N, L, Q, T and mask changing between back-to-back
 slots, a path at delay N/8, a user 20 dB down, saturating estimates, the sink
 held through a whole output phase while two more slots' pilots arrive, every
 kind of damaged pilot packet, tags wrapping, refused descriptors, a full
-queue, a full status FIFO and reset in mid-slot. Every channel beat, status
+queue, a full status FIFO, reset in mid-slot with the port timing monitor
+and short power-up resets from sixteen starting states. Every channel beat, status
 entry and counter matched. `make test-ce-chain` runs three chained cases
 (slots changing N and modulations, a short A and a B without its A), and every
 LLR matched the two models chained.
@@ -457,7 +475,7 @@ Closure (RTL):
 
 | Target | Result |
 |---|---|
-| `make coverage-ce` | Verilator line points 728 of 728 and branch points 330 of 330 over the 36 runs of `make test-ce-top`, three exclusions with reasons in dv/cov/ce_exclusions.txt, all 17 cover points hit |
+| `make coverage-ce` | Verilator line points 735 of 735 and branch points 338 of 338 over the 52 runs of `make test-ce-top` on the final RTL, three exclusions with reasons in dv/cov/ce_exclusions.txt, all 17 cover points hit |
 | `make formal-ce` | eight SymbiYosys tasks, all full proofs, unit by unit with the neighbours as constrained free inputs: the descriptor queue and the status FIFO lose, duplicate and reorder nothing, queued descriptors stay within their field limits, no memory has two owner slots, and no one-port bank sees a read and a write in one cycle. Every property also runs as concurrent SVA in the simulator (doc/formal.rst) |
 | `make mutants-estimator` | 30 deliberate test bugs of dv/mutants/ce_mutants.tsv (15 in control logic): 28 killed by their tests, 2 waived with reasons (dv/mutants/ce_waivers.txt) |
 
@@ -465,7 +483,10 @@ Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
 detector's libraries, macros and constraints): the whole estimator has
 510,440 cells, 118,588 registers and 406,806 um2 with 96 fakeram7_2048x39 and
 32 register-file macros (5.2 Mbit of SRAM), and a worst data-pin setup slack
-of +100.9 ps with no failing endpoint. Its units, each on its own:
+of +100.9 ps with no failing endpoint. On the final RTL of this release,
+with the control flags reset and the port flops, `make synth-estimator`
+gives 507,811 cells, 118,589 registers and +68.3 ps with no failing
+endpoint of 128,367. Its units, each on its own, before those changes:
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
@@ -479,29 +500,9 @@ of +100.9 ps with no failing endpoint. Its units, each on its own:
 
 Layout (RTL, outside CI): `make pnr-ce_UNIT` lays out each estimator unit
 from the detector's config and constraints, and `make equiv-ce_UNIT` proves
-the routed netlist equal to the unit's RTL. The layouts below are of RTL
-commit 8ee5b23 (the estimator's RTL is that of 420e457), at the WC and BC
-corners at 480 MHz, with every net routed, and `make budget-check` times the
-connections between them.
-
-| Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | RTL | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| bz_ce_ctrl | `make pnr-ce_ctrl` | 3,789 | 485 | +186.1 | +27.6 | +617.1 | +24.5 | 0 | proved | cb348c2 | pass (second attempt, APB response from flops; the first, at 8ee5b23, missed setup by 304.7 ps on the APB path through the unit) |
-| bz_ce_in | `make pnr-ce_in` | 42,421 | 60,012 | -222.7 | +35.2 | -185.7 | +16.6 | 0 | proved | 8ee5b23 | misses: setup -222.7 ps at WC, setup -185.7 ps at BC (descriptor handshake through the unit) |
-| bz_ce_idft | `make pnr-ce_idft` | | | | | | | | | | not laid out, no time left |
-| bz_ce_noise | `make pnr-ce_noise` | 5,695 | 699 | +77.8 | +39.6 | +558.4 | +24.2 | 0 | proved | 8ee5b23 | pass |
-| bz_ce_dft | `make pnr-ce_dft` | | | | | | | | | | not laid out, no time left |
-| bz_ce_out | `make pnr-ce_out` | 14,963 | 221,100 | +263.7 | +57.0 | +395.2 | +8.9 | 0 | proved | 8ee5b23 | pass (second attempt, hold margin 45 ps) |
-
-Area includes the macros (16 in bz_ce_in and bz_ce_idft, 32 in bz_ce_dft, 64
-in bz_ce_out). The first layout of bz_ce_out missed hold at BC by 4.4 ps on
-the address of its RAM macros, whose hold time is 50 ps, with the common
-25 ps repair margin, so that unit is repaired with 45 ps, as bz_ce_idft is.
-bz_ce_ctrl and bz_ce_in miss setup only on paths through the unit from port
-to port (see the known issues). bz_ce_idft and bz_ce_dft were not laid out
-again with these constraints. The sign-off figures of bz_ce_ctrl and bz_ce_noise
-were taken again by `make pnr-signoff-UNIT` once the port clock was aligned
-on the routed tree.
+the routed netlist equal to the unit's RTL. The figures are in the table of
+the detector's layout section, and the gate-level runs of the estimator's
+netlist are listed there too.
 
 ## Downlink precoder
 
@@ -622,7 +623,7 @@ nothing, and every slot switch stays within the interface's stated gap:
 4,378), 64 to 128 2,186 (bound 2,936), and every switch that the interface
 allows to be gapless waited 0 cycles.
 
-Bit-exact agreement (RTL): `make test-pc-top` runs 28 cases (40 runs) from a
+Bit-exact agreement (RTL): `make test-pc-top` runs 33 cases (59 runs) from a
 random initial state with every unit checker bound, among them every N,
 masks changing between back-to-back slots, alpha = 0, a user 20 dB down,
 limits with one antenna binding and two antennas one code apart, the whole
@@ -630,8 +631,9 @@ limit table committed while slots run with commits in the cycle before, the
 first cycle and the middle of a beta step, every channel and symbol framing
 error, a slot ended early with the sink held, the sink held through a block
 while the next channel arrives, N changing, a full queue and refused
-descriptors, status FIFO overflow, tags wrapping, output saturation and a
-reset in mid-slot. Every antenna beat, status entry and counter matched the
+descriptors, status FIFO overflow, tags wrapping, output saturation, a
+channel packet ahead of a full queue, a reset in mid-slot with the port
+timing monitor and short power-up resets. Every antenna beat, status entry and counter matched the
 model, and every loaded slot's beta met the exact bound on the model's
 accumulators. `make test-pc-chain` runs three chained cases (N and masks
 changing, two pilot slots erased by the estimator, alpha set by firmware
@@ -643,13 +645,16 @@ Closure (RTL):
 
 | Target | Result |
 |---|---|
-| `make coverage-pc` | Verilator line points 795 of 797 (99.7 %) and branch points 620 of 628 (98.7 %) over the 40 runs of `make test-pc-top`, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
+| `make coverage-pc` | Verilator line points 847 of 848 (99.9 %) and branch points 706 of 714 (98.9 %) over the 59 runs of `make test-pc-top` on the final RTL, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
 | `make formal-pc` | nine SymbiYosys tasks, all full proofs: the descriptor queue and status FIFO lose, duplicate and reorder nothing and every dropped entry is counted, the committed limit table never changes during a beta step, a plane pair is allocated only when free and released only by its own slot, tokens carry their pair in slot order, one access per one-port H plane bank and A buffer per cycle, and every record gives its eight output beats with TLAST on beat 8N - 1 and release markers behind the slot's last beat. The loader and antennas proofs run at N = 64 with the datapaths and RAMs as free stand-ins; every property also runs as concurrent SVA in every top-level run (doc/formal.rst) |
 | `make mutants-precoder` | 30 deliberate test bugs of dv/mutants/pc_mutants.tsv (15 in control logic): 26 killed by their tests, 4 proved equivalent by `scripts/mutant_equiv.py` (P12 and P18, reset values overwritten before any read, P12 behind the reset synchronizer; P24, a block index that reaches only release markers; P25, a conjugate select on a diagonal whose imaginary part is 0), none waived, none surviving. P14 left the table when its line was split, and P31 was drawn in its place |
 
 Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
-detector's libraries, macros and constraints), on the final RTL: every unit
-and the whole block meet with no failing endpoint.
+detector's libraries, macros and constraints), on the RTL before the
+control flags took their reset: every unit and the whole block meet with no
+failing endpoint. On the final RTL of this release `make synth-precoder`
+gives 803,383 cells, 146,636 registers and +34.8 ps with no failing endpoint
+of 158,368.
 
 | Unit | Cells | Registers | Memory macros | Worst setup slack (ps) |
 |---|---|---|---|---|
@@ -667,33 +672,11 @@ port-path fixes (RTL 513db15) ctrl, load, inv and sym each failed only on
 paths from an input port to an output port (-364.1 to -261.8 ps), and the
 fixes registered one side of each.
 
-Layout (RTL, outside CI, `make pnr-pc_UNIT` with the shared config and
-constraints, WC and BC at 480 MHz, router DRC 0 and every net routed in every
-run, `make equiv-pc_UNIT` full proofs). Slacks in ps, setup and hold at WC
-and at BC.
-
-| Unit | Target | RTL | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| pc_ctrl | `make pnr-pc_ctrl` | final (cb348c2) | 16,384 | +197.6 | +38.4 | +613.0 | +22.1 | proved | pass (second attempt; the first, on 513db15, missed setup by 348.9 ps only on the APB path through the unit) |
-| pc_load | `make pnr-pc_load` | final | 201,871 | -114.5 | +60.5 | +221.4 | +5.9 | proved | misses setup at WC on input port paths only, second attempt (45 ps hold margin; the first, on 513db15, missed on port paths and by 8.0 ps hold at BC into the H plane macros) |
-| pc_inv | `make pnr-pc_inv` | 513db15 | 307,351 | -305.7 | +73.7 | -227.1 | +8.3 | proved | misses setup only on the A grant path through the unit, which the final RTL registers; not laid out again |
-| pc_pow | `make pnr-pc_pow` | 513db15, unchanged since | 288,671 | +286.6 | +37.7 | +730.4 | +14.3 | proved | pass |
-| pc_sym | `make pnr-pc_sym` | final (cb348c2) | 80,227 | +193.5 | +44.0 | +596.0 | +18.2 | proved | pass (second attempt; the first, on 513db15, missed setup by 360.3 ps only on the slot take path through the unit) |
-| pc_ant | `make pnr-pc_ant` | 513db15, unchanged since | 219,064 | +234.4 | +46.2 | +589.8 | +5.3 | not run | layout passes; its routed netlist was lost before the equivalence run |
-
-`make budget-check` now also reads `bz_pc_top`: on the layouts of 513db15
-(load of the final RTL) it timed 58 precoder connections with at least
-596.1 ps left for the wire each, and 8 connections failed because those
-layouts of pc_inv and pc_sym still had their paths from port to port. It was
-not run again on the later pc_ctrl and pc_sym layouts.
-
-Gate level (`make gl`, the synthesized `bz_pc_top` of the final RTL, the
-PDK's cell models, started from X): `gl-pc-reset` passes (every TVALID,
-TREADY, PREADY, PSLVERR and irq known for 400 cycles after reset), and
-`gl-pc-smoke` passes the case `dv/gl/pc_smoke.json` (one slot at N = 64, one
-block, 5,897 cycles) against the model in about a minute; the case
-`every_n` (35,759 cycles, 8,192 antenna beats) also passed on the netlist,
-run by hand with `GL_PC_SMOKE_CASE`.
+Layout (RTL, outside CI): `make pnr-pc_UNIT` lays out each precoder unit
+with the shared config and constraints, and `make equiv-pc_UNIT` proves the
+routed netlist equal to the unit's RTL. The figures and the gate-level runs
+of the precoder's netlist are in the detector's layout section, and
+`make budget-check` times the precoder's connections with the others.
 
 ## Known issues
 
@@ -705,19 +688,24 @@ run by hand with `GL_PC_SMOKE_CASE`.
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.7 ps. `make pnr-demap`: `xf_i_pt`, `xf_i_valid`, `xf_i_first`, `xf_i_c`, `xf_i_n` and `seq_ctx_rdy` to `dm_sb_rd_en`, `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_hdl` and `dm_sb_rd_addr`, -314.7 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, and `ctrl_in_erased`, -228.9 ps. Each needs a register on one side in the RTL, as the APB response of both control units now has (cb348c2, both laid out again and passing). |
+| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-mf`: `ctrl_in_desc` to `mf_zb_take`, `ctrl_in_valid` to `s_ant_tready` and `seq_blk_ready` to `mf_blk_valid`, -280.6 ps. `make pnr-demap`: `xf_i_pt` to `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_en` and `dm_sb_rd_hdl`, -353.1 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take` and `seq_blk_ready` to `comb_blk_valid`, -234.9 ps. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.3 ps. `make pnr-ce_idft`: `ctrl_stat_room` to `idft_tok_ready`, -222.4 ps. Each needs a register on one side in the RTL, as the APB responses and the precoder's stream ports have, and none was added, because the work on these units was limited to the reset and stream faults. |
 | Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (40 to 380 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
-| Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stopped at the flow's cap of 20 % of the cells in seq, the solver column, demap and the normalize path. The distributed normalize path routed 0.3 ps short of hold at BC in its first layout, so it and the channel unit are repaired with a cap of 40 % (`syn/pnr/config.mk`). |
-| Unit budgets with connections left untimed | `make budget-check` on the layouts of this branch: 94 connections timed, each with at least 150 ps for the wire (the least 812.9 ps). It fails because 12 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 82 touch units that were not laid out with these constraints. |
-| chan misses hold by 0.8 ps | `make pnr-chan`: the first complete layout of the channel unit, with its registered H^H read, in one attempt (261,282 cells, setup +21.7 ps at WC), misses hold at BC by 0.8 ps on two paths from `norm_word_s6` into the G buffer's RAM macros, whose hold time is 50 ps. Every other path meets. The second attempt, with the 45 ps hold margin of the estimator's RAM units, inserted 99,274 hold buffers in the clock-tree repair, reached the flow's buffer cap and stopped, so the config keeps the common margin for chan. The path also lies in the rounding stage that 3df9d55 split again after this layout. |
-| Units not laid out with these constraints | mf, the transform engine and the estimator's bz_ce_idft and bz_ce_dft: no layout was made with this branch's constraints before the deadline, so their rows are empty and their connections are not timed. `make pnr-xform` lays out the transform engine whole, with its input buffer and output registers, and its IDFT and DFT pipelines alone remain as `make pnr-xf_idft` and `make pnr-xf_dft`. |
+| Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stops at the flow's cap of 20 % of the cells. The channel unit, its normalize path and the estimator's IDFT and DFT units are repaired with a cap of 40 % (`syn/pnr/config.mk`). `make pnr-ce_idft` and `make pnr-ce_dft` reached the common cap in their first layouts (48,953 and 51,766 buffers) and missed hold by 26.0 and 5.9 ps at BC on their delay-line flops. |
+| Unit budgets with connections left untimed | `make budget-check` on the layouts of the table: 287 connections timed, each with at least 150 ps for the wire (the least 463.1 ps). It fails because 27 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 5 end at a receiving port with no timed path behind it. |
+| Channel unit layout | `make pnr-chan`, first layout with the timed reset (270,242 cells): hold now meets at both corners with the 40 % cap (+4.9 ps at BC), and recovery meets by 3.7 ps at WC, but setup misses by 76.9 ps at WC from the input `s_chn_tvalid` into the write enables of the channel input FIFO, whose two 261-bit entries the port's 1,088 ps cannot reach, and by 6.5 ps between registers at WC on the same enables from `chan_state_q`, where the hold repair put 14 buffers on the path. The FIFO needs the beat and its valid registered at the unit's edge, an RTL change that was not made. No second attempt was made in the time. |
+| Units without a layout of the final RTL | Every unit has a layout of the final RTL except the solver's own logic around its parts and columns 1 to 6 (see above). `make pnr-ce_dft` was started a second time with the 40 % cap and had not finished at the deadline, so its row is its first attempt. The second attempt of `make pnr-ce_idft` was lost when the disk filled during the run. |
 | Estimator laid out by units only | The estimator's units were not laid out together, so the wiring between them is timed only by `make budget-check` from the units' port reports. |
 | Precoder commits placed by reruns | A limit commit in the exact cycle a beta step starts needs the step's first cycle, which no port shows, so the testbench watches the top's `pow_beta_busy` wire and `make test-pc-top` reruns `limits_commit` (up to four runs, three as measured) until every commit lands where the case aims it. Only the last run is judged. |
 | Precoder proofs at one size with assumed neighbours | The loader and antennas proofs of `make formal-pc` run at N = 64, and they assume the neighbours' documented rules (the power unit ends a slot only after its closing token, the symbols unit releases in order and reads only a prepared pair). The power and symbols units themselves are not proved. Every assumption except reset and N = 64 is asserted in every top-level run. Four properties (`a_p_first_tok`, `a_p_prep_idle`, `a_p_loading_use`, `a_o_pop_owed`) have not been shown to fail on a planted fault, and the older fault rows of doc/formal.rst date from the RTL before the precoder's port-path fixes. |
 | Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
 | Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
-| Precoder layouts not all clean or from the final RTL | `make pnr-pc_load` misses setup by 114.5 ps at WC on input port paths only, in its second attempt: `s_chn_tuser` goes through the tag compare into the capture enable of the 1,536-bit row register, so the beat needs a register at the unit's input (one more cycle of latency, no throughput). `make pnr-pc_inv` was laid out only from 513db15, where it missed setup by 305.7 ps on the A grant path through the unit, which the final RTL registers. `make equiv-pc_ant` has no result, because its routed netlist was lost before the run (the layout passed). `make budget-check` was not run again after the last precoder layouts. |
+| Precoder loader misses setup and hold | `make pnr-pc_load`, first attempt with the timed reset: setup -246.1 ps at WC from the C-word FIFO's read pointer (`u_cwq.rd_ptr_q`) through its read multiplexer to the output `ld_c_word`, which has 793 ps from its clock to the port, and -66.7 ps from `s_chn_tuser` through the tag compare into the fill flags. Hold misses by 6.7 ps at BC into the H plane macros (50 ps hold time) with the 45 ps repair margin. The output needs the FIFO's word from a register and the input a register at the unit's edge, both RTL changes that were not made. |
 | H^H held in two planes, 6.3 Mbit against 3.1 Mbit | The central build holds two H^H planes of eight banks of 2,048 x 192 bits, 6,291,456 bits of H^H in 80 fakeram7_2048x39 macros (6,389,760 bits of macro capacity, about 271,000 um2), where the requirements give 3.1 Mbit, one plane. The second plane, 40 macros and about 135,500 um2, lets the next slot's channel load while the last blocks of the slot before still pass the matched filter, so the channel stream is held only until the slot two before has cleared it. With one plane the load would start only after the previous slot's last block, and at N = 256 it takes 16,404 cycles, about 3.6 block periods in which the antenna stream would be held at every slot boundary, against the target of no input backpressure over back-to-back slots. One plane at line rate needs the loader to write each subcarrier's H^H right behind the matched filter's last read of it, which was not built. |
+| Solver columns 1 to 6 not laid out | Columns 1 to 6 hold both the row-update logic of column 0 and the gamma and squaring logic of column 7. Their ports are timed by `make budget-check` from the two laid-out columns, taking the longer delay, but their own placement, with both kinds in one die, was not laid out. |
+| Reset wiring at the tops | The reset of every unit comes from the synchronizer at its top, which has no layout, so the reset tree between them is covered only by the 945 ps input delay of each unit, and `make budget-check` leaves `rst_n` out. In `make pnr-sol_col` the reset reaches its flops through a chain of 34 buffers and meets recovery by 109.6 ps at WC. |
+| Untimed receiving ports | `make budget-check` fails five connections whose receiving port has no timed path behind it: `pc_ctrl.ctl_desc_level` into `pc_load`, which the loader no longer reads since its skip starts at once, `demap.dm_d_c`, `dm_d_last` and `dm_d_n` into `xform`, and `xform.xf_xb_last` into `seq`. Each port is read by no register in its layout. |
+| No chained run resets one block alone | Every block's reset run checks its own ports with the monitor, and the running neighbour's safety rests on that property. No chained run resets the estimator alone while it feeds the detector or the precoder, or the other way round, because the chained testbenches share one reset and their models do not follow a slot cut by a lone reset. |
+| Short power-up runs pass on both sides of the flag resets | The estimator's short power-up runs failed on 13 of 16 starting states before its DFT flags took the reset and pass now. The same runs of the detector and the precoder passed both before and after their control flags took the reset, so no run shows that any of those flags mattered. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
 | M11 waived, not proved | The reset value of the matched filter's block z-buffer index is expected to be unobservable, but no proof was made (dv/mutants/waivers.txt). |
 | Estimator mutants E15 and E26 waived, not proved | Both change a reset value that is overwritten before it is read (the noise unit's adder-tree valid and the output RAM read address). We expect both to be equivalent at the estimator's ports, but no proof was made (dv/mutants/ce_waivers.txt). |
