@@ -259,10 +259,8 @@ their budgets leave 150 ps for the wire. `syn/bz.sdc` shows the arithmetic.
 The minimum delays cover the 50 ps hold uncertainty once per connection: an
 output must change no earlier than 30 ps after its own edge at BC, and an
 input may change 30 ps after the edge. With ports timed this way, hold repair
-keeps the flow's cap on buffers, except in the channel unit and its normalize
-path (see the known issues). The solver column's `col_p_in` now takes 518 ps
-to its registers, setup and uncertainty included, and the column has 37 %
-fewer cells than with the old constraints.
+keeps the flow's cap on buffers, except in the channel unit, its normalize
+path and the estimator's IDFT and DFT units (see the known issues).
 
 Every unit takes its reset from the synchronizer in its top, a flop on the
 clock, so a unit's `rst_n` is timed as the synchronous input it is, with the
