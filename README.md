@@ -309,7 +309,7 @@ reasons.
 | ce_out | `make pnr-ce_out` | 14,336 | 220,908 | +270.8 | +57.8 | +429.3 | +11.9 | +331.8 / +480.2 | +88.7 / +287.6 | 0 | proved | 85c1874 | pass (hold margin 45 ps) |
 | pc_ctrl | `make pnr-pc_ctrl` | 16,178 | 2,203 | +149.0 | +32.1 | +597.8 | +20.1 | +677.8 / +845.5 | +79.7 / +72.3 | 0 | proved | a530438 | pass |
 | pc_load | `make pnr-pc_load` | 206,659 | 296,963 | -246.1 | +31.3 | +186.3 | -6.7 | +127.3 / +283.4 | +351.2 / +465.6 | 0 | proved | a530438 | misses: setup on `ld_c_word` from the C-word FIFO's read pointer (an output path) and on `s_chn_tuser` into the fill flags, hold at BC into the H plane macros (first attempt with these constraints) |
-| pc_inv | `make pnr-pc_inv` | 313,056 | 65,346 | +222.6 | +60.2 | +474.8 | +8.6 | +281.4 / +528.2 | +190.0 / +254.5 | 0 | not run | 92f1738 | pass, first layout of the final RTL |
+| pc_inv | `make pnr-pc_inv` | 313,056 | 65,346 | +222.6 | +60.2 | +474.8 | +8.6 | +281.4 / +528.2 | +190.0 / +254.5 | 0 | proved | 92f1738 | pass, first layout of the final RTL |
 | pc_pow | `make pnr-pc_pow` | 289,179 | 38,649 | +255.5 | +15.8 | +711.5 | +8.3 | +700.9 / +773.9 | +30.4 / +120.5 | 0 | proved | 92f1738 | pass |
 | pc_sym | `make pnr-pc_sym` | 80,086 | 10,354 | +240.9 | +55.7 | +610.8 | +17.8 | +746.4 / +842.3 | +99.8 / +115.4 | 0 | proved | 92f1738 | pass |
 | pc_ant | `make pnr-pc_ant` | 216,686 | 29,353 | +230.3 | +7.2 | +618.9 | +17.6 | +486.5 / +673.5 | +96.6 / +150.0 | 0 | proved | 85c1874 | pass |
