@@ -94,7 +94,7 @@ make pnr-ctrl                                 # layout of one unit, checked from
 make pnr-table                                # table of the finished layouts
 make budget-check                             # time left for the wires between routed units
 make equiv-ctrl                               # routed netlist against its RTL (make equiv: every unit)
-make gl                                       # synthesized central and estimator netlists: smoke case and reset from X
+make gl                                       # synthesized central, estimator and precoder netlists: smoke case and reset from X
 ```
 
 ## Measured results
