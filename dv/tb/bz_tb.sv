@@ -760,6 +760,8 @@ module bz_tb;
     u_reset_mon.block_name = "bz_central_top";
     u_reset_mon.armed = reset_test;
     ant_spread = $test$plusargs("ant_spread");
+    u_ant.measure = $test$plusargs("ant_schedule");
+    u_ant.burst = $test$plusargs("ant_burst");
     if (sink_mode == "ready") ready_pct = 100;
 
     load_descriptors({case_dir, "/desc.txt"});
@@ -851,6 +853,7 @@ module bz_tb;
 
     // targets
     u_mon.report(case_name);
+    if (ant_spread) u_ant.report_schedule(case_name);
     if (max_latency > 0)
       check("latency", u_mon.latency_count > 0 && u_mon.latency_max <= max_latency, $sformatf(
             "block latency %0d cycles over %0d blocks, target %0d",

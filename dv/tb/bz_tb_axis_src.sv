@@ -25,6 +25,7 @@ module bz_tb_axis_src #(
   bit                enable = 0;
   int                gap_pct = 0;
   int                period = 0;
+  bit                burst = 0;
   int                packet_period    [$];
   int                packet_lead      [$];
   int                rng = 1;
@@ -36,6 +37,19 @@ module bz_tb_axis_src #(
   int                start_cycle = -1;
   int                gap_left = 0;
   bit                in_reset = 1;
+
+  // Schedule measurement, in spread mode only. With `measure` set, a line is
+  // printed at the last beat of every packet.
+  bit                measure = 0;
+  int                due_count = 0;
+  int                packet_count = 0;
+  int                packet_lag = 0;
+  int                packet_backlog = 0;
+  int                lag_max = 0;
+  int                lag_max_packet = 0;
+  int                backlog_max = 0;
+  int                backlog_max_packet = 0;
+  int                held = 0;
 
   function automatic bit done();
     return index >= beat_data.size();
@@ -77,6 +91,8 @@ module bz_tb_axis_src #(
 
   // Spread mode: beat i of packet p is due at start(p) + i*period(p)/length(p),
   // start(p) being the sum of the earlier periods and leads and its own lead.
+  // With `burst` set, beat i is due at start(p) + i instead: one beat a cycle
+  // from the packet's start, the packets still one period apart.
   task automatic plan();
     int packet_start;
     int packet_index;
@@ -94,7 +110,7 @@ module bz_tb_axis_src #(
         if (packet_index < packet_lead.size()) due_cycle += packet_lead[packet_index];
         this_period = packet_index < packet_period.size() ? packet_period[packet_index] : period;
         for (int j = packet_start; j <= i; j++)
-        beat_cycle[j] = due_cycle + ((j - packet_start) * this_period) / length;
+        beat_cycle[j] = due_cycle + (burst ? j - packet_start : ((j - packet_start) * this_period) / length);
         due_cycle += this_period;
         packet_start = i + 1;
         packet_index++;
@@ -131,6 +147,55 @@ module bz_tb_axis_src #(
     cycle = 0;
     start_cycle = -1;
     gap_left = 0;
+    due_count = 0;
+    packet_count = 0;
+    packet_lag = 0;
+    packet_backlog = 0;
+    lag_max = 0;
+    lag_max_packet = 0;
+    backlog_max = 0;
+    backlog_max_packet = 0;
+    held = 0;
+  endtask
+
+  // A beat taken at this edge was due at the edge start_cycle + beat_cycle and
+  // could be taken one edge after that at the earliest; its lag is how many
+  // edges later it was taken.
+  task automatic note_taken();
+    int lag;
+    lag = cycle - 1 - start_cycle - beat_cycle[index];
+    if (lag > packet_lag) packet_lag = lag;
+    if (lag > lag_max) begin
+      lag_max = lag;
+      lag_max_packet = packet_count;
+    end
+    if (beat_last[index]) begin
+      if (measure)
+        $display("[meas] %s packet %0d user %0h period %0d: late by up to %0d cycles, up to %0d due beats waiting, held %0d cycles so far",
+                 NAME, packet_count, beat_user[index],
+                 packet_count < packet_period.size() ? packet_period[packet_count] : period,
+                 packet_lag, packet_backlog, held);
+      packet_count++;
+      packet_lag = 0;
+      packet_backlog = 0;
+    end
+  endtask
+
+  // Beats due by this edge and not yet taken
+  task automatic note_backlog();
+    while (due_count < beat_data.size() && cycle - start_cycle >= beat_cycle[due_count])
+    due_count++;
+    if (due_count - index > packet_backlog) packet_backlog = due_count - index;
+    if (due_count - index > backlog_max) begin
+      backlog_max = due_count - index;
+      backlog_max_packet = packet_count;
+    end
+  endtask
+
+  task automatic report_schedule(input string case_name);
+    $display("[meas] case %s: %s stream %0d packets, late by up to %0d cycles (packet %0d), up to %0d due beats waiting (packet %0d), held %0d cycles",
+             case_name, NAME, packet_count, lag_max, lag_max_packet, backlog_max,
+             backlog_max_packet, held);
   endtask
 
   function automatic bit due();
@@ -168,14 +233,18 @@ module bz_tb_axis_src #(
       cycle++;
       if (gap_left > 0) gap_left--;
 
+      if (tvalid && !tready && start_cycle >= 0) held++;
       if (tvalid && tready) begin
         if (start_cycle < 0) start_cycle = cycle - 1;
+        if (spread()) note_taken();
         index++;
         sent++;
         if (!spread() && gap_pct > 0 && $unsigned($random(rng)) % 100 < gap_pct) begin
           gap_left = 1 + $unsigned($random(rng)) % 8;
         end
       end
+
+      if (spread() && start_cycle >= 0) note_backlog();
 
       if (tvalid && !tready) begin
         // hold the beat
