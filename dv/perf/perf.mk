@@ -29,3 +29,31 @@ $(PERF_BUILD)/%.log: tb-force
 measure-perf: $(PERF_LOGS)
 	@$(PYTHON) dv/perf/perf_table.py --build $(PERF_BUILD) --max-latency $(PERF_MAX_LATENCY) \
 	  --min-busy $(PERF_MIN_BUSY) --busy-blocks $(PERF_BUSY_BLOCKS) --busy-passes $(PERF_BUSY_PASSES) $(PERF_CASES)
+
+# Antenna schedule after a switch to a smaller N: how far the stream falls
+# behind its line-rate schedule and where it catches up again, judged by
+# switch_table.py. The cases live in dv/tests/cases/switch. Every case runs
+# with each block's beats spread evenly over its period; the cases of
+# SWITCH_BURST also run with one beat a cycle from each block's start
+# (run name CASE@burst).
+SWITCH_BUILD := $(BUILD)/switch
+SWITCH_CASES ?= $(sort $(basename $(notdir $(wildcard dv/tests/cases/switch/*.json))))
+SWITCH_BURST ?= n256_n64_x8 n256_n128_x4 n128x3_n64_x8
+SWITCH_RUNS = $(SWITCH_CASES) $(addsuffix @burst,$(filter $(SWITCH_CASES),$(SWITCH_BURST)))
+SWITCH_LOGS = $(addprefix $(SWITCH_BUILD)/,$(addsuffix .log,$(SWITCH_RUNS)))
+
+switch_case = $(firstword $(subst @, ,$(1)))
+switch_args = $(if $(findstring @burst,$(1)),+ant_burst)
+
+.PHONY: measure-switch
+
+$(SWITCH_BUILD)/%.log: tb-force
+	@mkdir -p $(SWITCH_BUILD)/cases
+	@rm -rf $(SWITCH_BUILD)/cases/$* $@.rc
+	@PYTHONPATH=dv/model $(PYTHON) dv/model/gen.py --case dv/tests/cases/switch/$(call switch_case,$*).json --out $(SWITCH_BUILD)/cases/$* > $@.gen 2>&1 \
+	  || echo "generation of $* failed, see $@.gen"
+	@$(call sim_cmd,$(PERF_FILELIST),bz_tb,1,+case_dir=$(SWITCH_BUILD)/cases/$* +case=$* $(PERF_ARGS) +ant_schedule $(call switch_args,$*)) > $@ 2>&1; \
+	  echo $$? > $@.rc
+
+measure-switch: $(SWITCH_LOGS)
+	@$(PYTHON) dv/perf/switch_table.py --build $(SWITCH_BUILD) --max-latency $(PERF_MAX_LATENCY) $(SWITCH_RUNS)

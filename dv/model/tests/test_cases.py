@@ -69,7 +69,8 @@ def line_rate_cases():
         text = f.read().replace("\\\n", " ")
     names = re.search(r"^TB_LINE_RATE_CASES\s*:=(.*)$", text, re.M).group(1).split()
     paths = [os.path.join(root, "tests", "cases", name + ".json") for name in names]
-    return paths + sorted(glob.glob(os.path.join(root, "tests", "cases", "perf", "*.json")))
+    return paths + sorted(glob.glob(os.path.join(root, "tests", "cases", "perf", "*.json"))) + \
+        sorted(glob.glob(os.path.join(root, "tests", "cases", "switch", "*.json")))
 
 
 @pytest.mark.parametrize("path", line_rate_cases(), ids=lambda p: os.path.splitext(os.path.basename(p))[0])
