@@ -208,8 +208,9 @@ that the work on them turned up.
        transforms change N stage by stage behind the last frame of the old N
        instead of draining.
      - Top-level cases ``switch_n256_n64`` and ``switch_n256_n128`` (worst
-       latency 11,489 and 11,503 cycles, but the antenna stream is still
-       held back, so both are known failures), ``switch_n64_n256``,
+       latency 11,491 and 11,505 cycles, but the antenna stream is still
+       held back, so both are known failures, and ``make measure-switch``
+       follows it until it is back on schedule), ``switch_n64_n256``,
        ``switch_n128_n256`` and ``switch_p4_p1_n64``, checker and proof
        property ``a_switch_wait``, ``make test-xform`` runs ``switch8`` and
        ``switch9``.

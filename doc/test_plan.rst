@@ -128,6 +128,21 @@ eight blocks at N = 128 ahead of an N = 256 slot. Even 14 blocks at N = 64
 ``switch_n64_n256`` idles the antenna stream for one N = 64 block period before
 the switch. The model tests check every line-rate case against this rule.
 
+``make measure-switch`` runs the cases of ``dv/tests/cases/switch`` with the
+same pacing and sink: switches from N = 256 to 64, from 256 to 128 and from
+128 to 64, each followed by enough blocks of the smaller N for the antenna
+stream to return to its line-rate schedule, with one or three N = 256 slots
+or a slot of 14 blocks before the switch, slots of 4 or 14 blocks after it,
+and two runs that switch twice. Three cases also run with each block's beats
+sent one a cycle from its start (run name ``CASE@burst``). The testbench
+prints, for every antenna block, the most cycles a beat was taken after its
+due cycle, the most beats due and not yet taken, and the cycles held back so
+far; ``dv/perf/switch_table.py`` reports these from each switch to the next
+and fails a run whose LLRs, status or counters differ from the model, whose
+worst latency is above 12,000 cycles, or whose lines are missing, malformed
+or disagree with the run's totals. The held-back cycles are the figure of a
+known miss against the no-backpressure target and are reported, not judged.
+
 Corner cases
 ------------
 
