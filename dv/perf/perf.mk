@@ -18,13 +18,18 @@ PERF_BUSY_PASSES := 4
 
 # One paced run per case. The log keeps the measurements and the .rc file the
 # simulator's exit status, so a crash or a failed assertion fails the row.
-$(PERF_BUILD)/%.log: tb-force
-	@mkdir -p $(PERF_BUILD)/cases
-	@rm -rf $(PERF_BUILD)/cases/$* $@.rc
-	@PYTHONPATH=dv/model $(PYTHON) dv/model/gen.py --case $(call perf_json,$*) --out $(PERF_BUILD)/cases/$* > $@.gen 2>&1 \
+# paced_run(build folder, case file, extra options)
+define paced_run
+	@mkdir -p $(1)/cases
+	@rm -rf $(1)/cases/$* $@.rc
+	@PYTHONPATH=dv/model $(PYTHON) dv/model/gen.py --case $(2) --out $(1)/cases/$* > $@.gen 2>&1 \
 	  || echo "generation of $* failed, see $@.gen"
-	@$(call sim_cmd,$(PERF_FILELIST),bz_tb,1,+case_dir=$(PERF_BUILD)/cases/$* +case=$* $(PERF_ARGS)) > $@ 2>&1; \
+	@$(call sim_cmd,$(PERF_FILELIST),bz_tb,1,+case_dir=$(1)/cases/$* +case=$* $(PERF_ARGS) $(3)) > $@ 2>&1; \
 	  echo $$? > $@.rc
+endef
+
+$(PERF_BUILD)/%.log: tb-force
+	$(call paced_run,$(PERF_BUILD),$(call perf_json,$*))
 
 measure-perf: $(PERF_LOGS)
 	@$(PYTHON) dv/perf/perf_table.py --build $(PERF_BUILD) --max-latency $(PERF_MAX_LATENCY) \
@@ -48,12 +53,7 @@ switch_args = $(if $(findstring @burst,$(1)),+ant_burst)
 .PHONY: measure-switch
 
 $(SWITCH_BUILD)/%.log: tb-force
-	@mkdir -p $(SWITCH_BUILD)/cases
-	@rm -rf $(SWITCH_BUILD)/cases/$* $@.rc
-	@PYTHONPATH=dv/model $(PYTHON) dv/model/gen.py --case dv/tests/cases/switch/$(call switch_case,$*).json --out $(SWITCH_BUILD)/cases/$* > $@.gen 2>&1 \
-	  || echo "generation of $* failed, see $@.gen"
-	@$(call sim_cmd,$(PERF_FILELIST),bz_tb,1,+case_dir=$(SWITCH_BUILD)/cases/$* +case=$* $(PERF_ARGS) +ant_schedule $(call switch_args,$*)) > $@ 2>&1; \
-	  echo $$? > $@.rc
+	$(call paced_run,$(SWITCH_BUILD),dv/tests/cases/switch/$(call switch_case,$*).json,+ant_schedule $(call switch_args,$*))
 
 measure-switch: $(SWITCH_LOGS)
 	@$(PYTHON) dv/perf/switch_table.py --build $(SWITCH_BUILD) --max-latency $(PERF_MAX_LATENCY) $(SWITCH_RUNS)

@@ -15,17 +15,24 @@ PATTERNS = dict(
 )
 
 
+# The case's metadata, the simulator's log and its exit status. Raises
+# OSError or ValueError when any of them is missing or unreadable.
+def read_run(build, case):
+    with open(os.path.join(build, "cases", case, "meta.json")) as f:
+        meta = json.load(f)
+    with open(os.path.join(build, case + ".log")) as f:
+        log = f.read()
+    with open(os.path.join(build, case + ".log.rc")) as f:
+        rc = int(f.read().strip())
+    return meta, log, rc
+
+
 def judge(case, build, max_latency, min_busy, busy_blocks, busy_passes):
     row = dict(case=case, n="-", passes="-", blocks="-", stall="-", latency="-", busy="-", misses=[])
     misses = row["misses"]
 
     try:
-        with open(os.path.join(build, "cases", case, "meta.json")) as f:
-            meta = json.load(f)
-        with open(os.path.join(build, case + ".log")) as f:
-            log = f.read()
-        with open(os.path.join(build, case + ".log.rc")) as f:
-            rc = int(f.read().strip())
+        meta, log, rc = read_run(build, case)
     except (OSError, ValueError) as err:
         misses.append("no result ({})".format(err.__class__.__name__))
         return row

@@ -2,10 +2,10 @@
 """Antenna schedule of the measure-switch runs, from each switch to a smaller N to the next."""
 
 import argparse
-import json
-import os
 import re
 import sys
+
+from perf_table import read_run
 
 PACKET = re.compile(
     r"\[meas\] ant packet (\d+) user ([0-9a-f]+) period (\d+): late by up to (\d+) cycles, "
@@ -25,14 +25,9 @@ class Unmeasured(Exception):
     pass
 
 
-def read_run(build, case):
+def read_lines(build, case):
     try:
-        with open(os.path.join(build, "cases", case, "meta.json")) as f:
-            meta = json.load(f)
-        with open(os.path.join(build, case + ".log")) as f:
-            log = f.read()
-        with open(os.path.join(build, case + ".log.rc")) as f:
-            rc = int(f.read().strip())
+        meta, log, rc = read_run(build, case)
     except (OSError, ValueError) as err:
         raise Unmeasured("no result ({}: {})".format(err.__class__.__name__, err))
     return meta, log.splitlines(), rc
@@ -75,7 +70,7 @@ def segments(packets):
 # inconsistent line, or a latency above the limit. The held-back cycles are the
 # figure of a known miss, so they are reported and not judged.
 def measure(build, case, max_latency):
-    meta, lines, rc = read_run(build, case)
+    meta, lines, rc = read_lines(build, case)
     problems = []
     if rc != 0 or not any(re.search(PASSED.format(case=re.escape(case)), line) for line in lines):
         problems.append("run failed (exit {}, LLRs, status or counters against the model)".format(rc))
@@ -98,8 +93,9 @@ def measure(build, case, max_latency):
     if latency > max_latency:
         problems.append("worst latency {} above {}".format(latency, max_latency))
 
+    spans = segments(packets)
     rows = []
-    for start, end in segments(packets):
+    for start, end in spans:
         seg = packets[start:end]
         before = packets[start - 1]["held"]
         worst = max(range(len(seg)), key=lambda i: seg[i]["late"])
@@ -120,7 +116,7 @@ def measure(build, case, max_latency):
                          blocks=len(seg), held=seg[-1]["held"] - before, late=seg[worst]["late"],
                          late_at=worst + 1, waiting=max(p["waiting"] for p in seg),
                          caught=caught, steps=", ".join(steps)))
-    first = packets[:segments(packets)[0][0]] if rows else packets
+    first = packets[:spans[0][0]] if spans else packets
     lead = dict(late=max((p["late"] for p in first), default=0), held=first[-1]["held"] if first else 0)
     return dict(case=case, rows=rows, lead=lead, held=held, latency=latency, problems=problems)
 
