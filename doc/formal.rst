@@ -85,6 +85,8 @@ unchanged
 z buffers, slot parts and sbar parts are taken   bz_seq           ``a_s_take_free``, ``a_s_pick_free``
 from the free pools only, and a part of a split
 buffer only at the N it was split at
+An offered z buffer stays offered, and the same, bz_seq           ``a_s_offer_hold``
+until it is taken
 An owned z buffer, slot or sbar part is never    bz_seq           ``a_s_mf_busy``, ``a_s_zb_busy``,
 free, lies in its buffer at the owner's N and                     ``a_s_slot_busy``, ``a_s_sb_busy``
 belongs to a live block

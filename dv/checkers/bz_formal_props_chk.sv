@@ -309,6 +309,8 @@ module bz_formal_seq_chk (
 
   // Pools
   a_s_take_free : assert property (mf_zb_take |-> seq_zb_free_q[seq_zb_idx]);
+  a_s_offer_hold :
+  assert property (seq_zb_free && !mf_zb_take |=> seq_zb_free && $stable(seq_zb_idx));
   a_s_pick_free :
   assert property (seq_sel_go && seq_sel_pass1 |->
                    !seq_slot_busy[4*seq_slot_pick[2]+seq_slot_pick[1:0]] &&

@@ -195,6 +195,15 @@ module bz_seq_fv (
   logic [2:0] final_count;
   logic [7:0] outstanding;
 
+  // The offered z buffer, one cycle back
+  logic offer_q;
+  logic [1:0] offer_idx_q;
+
+  always_ff @(posedge clk) begin
+    offer_q <= rst_n && seq_zb_free && !mf_zb_take;
+    offer_idx_q <= seq_zb_idx;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mf_own <= '0;
@@ -313,6 +322,7 @@ module bz_seq_fv (
     if (rst_n) begin
       // Buffers are taken from the free pools only
       if (mf_zb_take) a_zb_take_free: assert (zb_free[seq_zb_idx]);
+      if (offer_q) a_zb_offer_hold: assert (seq_zb_free && seq_zb_idx == offer_idx_q);
       if (sel_go && sel_pass1) begin
         a_slot_pick_free: assert (!slot_busy[slot_pick] && slot_pick[1:0] < nparts(sel_ncode) &&
             (slot_busy[slot_pick[2]*4+:4] == '0 || slot_ncode[slot_pick[2]*2+:2] == sel_ncode));

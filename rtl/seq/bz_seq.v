@@ -323,14 +323,18 @@ module bz_seq (
 
   assign seq_blk_ready = !seq_ctx_valid_q[seq_alloc_ptr_q];
 
-  // z buffer claim, lowest free first
-  assign seq_zb_free   = |seq_zb_free_q;
+  // z buffer offer. The offered buffer stays the same until it is taken, so a
+  // claimant may register the offer and act on it a cycle later. A release
+  // changes the offer only while no buffer was offered.
+  reg [1:0] seq_zb_pick;
+
+  assign seq_zb_free = seq_zb_free_q[seq_zb_idx];
 
   always @(*) begin
-    seq_zb_idx = 2'd0;
+    seq_zb_pick = 2'd0;
     for (i = BZ_NZBUF - 1; i >= 0; i = i - 1) begin
-      if (seq_zb_free_q[i]) begin
-        seq_zb_idx = i[1:0];
+      if (seq_zb_free_d[i]) begin
+        seq_zb_pick = i[1:0];
       end
     end
   end
@@ -423,8 +427,12 @@ module bz_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_zb_free_q <= {BZ_NZBUF{1'b1}};
+      seq_zb_idx <= 2'd0;
     end else begin
       seq_zb_free_q <= seq_zb_free_d;
+      if (!seq_zb_free_d[seq_zb_idx]) begin
+        seq_zb_idx <= seq_zb_pick;
+      end
     end
   end
 
