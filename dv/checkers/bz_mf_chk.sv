@@ -28,8 +28,10 @@ module bz_mf_chk (
     mf_blk_ctx,
     mf_blk_zbuf,
     packet,
+    waiting,
     spare_valid,
     spare_idx,
+    blk_zbuf,
     ctx_push,
     ctx_push_ready
 );
@@ -65,8 +67,10 @@ module bz_mf_chk (
   input logic [BZ_BCTX_W-1:0] mf_blk_ctx;
   input logic [MF_ZBUF_W-1:0] mf_blk_zbuf;
   input logic packet;
+  input logic waiting;
   input logic spare_valid;
   input logic [MF_ZBUF_W-1:0] spare_idx;
+  input logic [MF_ZBUF_W-1:0] blk_zbuf;
   input logic ctx_push;
   input logic ctx_push_ready;
 
@@ -106,7 +110,12 @@ module bz_mf_chk (
 
   a_first_beat_resources :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_ant_tvalid && s_ant_tready && !packet |-> ctrl_in_valid && (seq_zb_free || spare_valid));
+      s_ant_tvalid && s_ant_tready && !packet |->
+      ctrl_in_valid && (seq_zb_free && !mf_zb_take || spare_valid));
+
+  // Ready follows the wait for a descriptor one cycle late
+  a_wait_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting && $past(waiting) |-> !s_ant_tready);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -136,6 +145,12 @@ module bz_mf_chk (
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       mf_zb_take |-> seq_zb_free && !owned_q[seq_zb_idx] && !spare_valid);
+
+  // The take comes a cycle after the claim, so the offer must still be the
+  // buffer that the block started with
+  a_take_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_zb_take |-> $past(seq_zb_free) && $stable(seq_zb_idx) && seq_zb_idx == blk_zbuf);
 
   a_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,8 +229,10 @@ bind bz_mf bz_mf_chk u_bz_mf_chk (
     .mf_blk_ctx(mf_blk_ctx),
     .mf_blk_zbuf(mf_blk_zbuf),
     .packet(mf_pkt_q),
+    .waiting(mf_state_q == MF_ST_SLOT && !ctrl_in_valid),
     .spare_valid(mf_spare_valid_q),
     .spare_idx(mf_spare_idx_q),
+    .blk_zbuf(mf_blk_zbuf_q),
     .ctx_push(mf_blk_end),
     .ctx_push_ready(mf_ctxq_in_ready)
 );

@@ -106,22 +106,35 @@ module bz_mf (
   // Ready opens one edge after the reset release, from a flop so that no path
   // runs from rst_n to the port. A first beat also needs a loaded slot at the
   // cursor and a z buffer, and no beat is taken while the framer waits for the
-  // next slot's descriptor.
+  // next slot's descriptor. We take every term from a flop to keep the input
+  // ports off this output. The slot term drops in the cycle after mf_in_done,
+  // when the cursor moves. The offer term counts only an unclaimed offer, which
+  // the sequencer holds. The wait lags by a cycle, so its first cycle can still
+  // let in a beat of a started packet.
   reg mf_live_q;
   reg [1:0] mf_state_q;
-  wire mf_wait_slot = (mf_state_q == MF_ST_SLOT) && !ctrl_in_valid;
+  reg mf_in_valid_q;
+  reg mf_offer_q;
+  reg mf_wait_q;
+  reg mf_claim;
   wire mf_push = s_ant_tvalid && s_ant_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_live_q <= 1'b0;
+      mf_in_valid_q <= 1'b0;
+      mf_offer_q <= 1'b0;
+      mf_wait_q <= 1'b1;
     end else begin
       mf_live_q <= 1'b1;
+      mf_in_valid_q <= ctrl_in_valid && !mf_in_done;
+      mf_offer_q <= seq_zb_free && !mf_zb_take && !mf_claim;
+      mf_wait_q <= (mf_state_q == MF_ST_SLOT) && !ctrl_in_valid;
     end
   end
 
-  assign s_ant_tready = mf_live_q && mf_fifo_in_ready && !mf_wait_slot &&
-      (mf_pkt_q || (ctrl_in_valid && (seq_zb_free || mf_spare_valid_q)));
+  assign s_ant_tready = mf_live_q && mf_fifo_in_ready && !mf_wait_q &&
+      (mf_pkt_q || (mf_in_valid_q && (mf_offer_q || mf_spare_valid_q)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +203,7 @@ module bz_mf (
   wire mf_ahead = mf_tag_ahead ||
       (mf_tag_equal && (mf_hd_blk > mf_blk_q) && (mf_hd_blk < mf_cur_nblk));
   wire mf_last_blk = (mf_blk_q == mf_cur_nblk - 1'b1);
-  wire mf_zb_ok = ctrl_in_erased || mf_spare_valid_q || seq_zb_free;
+  wire mf_zb_ok = ctrl_in_erased || mf_spare_valid_q || mf_offer_q;
   wire [MF_ZBUF_W-1:0] mf_new_zbuf = mf_spare_valid_q ? mf_spare_idx_q : seq_zb_idx;
 
   reg [MF_CNT_W-1:0] mf_cnt_last;
@@ -225,7 +238,7 @@ module bz_mf (
     mf_err = 1'b0;
     mf_discard_set = 1'b0;
     mf_spare_set = 1'b0;
-    mf_zb_take = 1'b0;
+    mf_claim = 1'b0;
     case (mf_state_q)
       MF_ST_SLOT: begin
         if (ctrl_in_valid && !mf_in_done) begin
@@ -246,7 +259,7 @@ module bz_mf (
               end else begin
                 mf_start   = 1'b1;
                 mf_inject  = !ctrl_in_erased;
-                mf_zb_take = !ctrl_in_erased && !mf_spare_valid_q;
+                mf_claim   = !ctrl_in_erased && !mf_spare_valid_q;
                 mf_state_d = MF_ST_BODY;
               end
             end
@@ -301,9 +314,11 @@ module bz_mf (
       mf_blk_zbuf_q <= {MF_ZBUF_W{1'b0}};
       mf_spare_valid_q <= 1'b0;
       mf_spare_idx_q <= {MF_ZBUF_W{1'b0}};
+      mf_zb_take <= 1'b0;
       mf_ev_ant_err <= 1'b0;
     end else begin
       mf_state_q <= mf_state_d;
+      mf_zb_take <= mf_claim;
       mf_ev_ant_err <= mf_err;
 
       if (mf_discard_set) begin
@@ -446,15 +461,17 @@ module bz_mf (
   );
 
   // Handover. A context leaves once its block's end marker has passed the
-  // z write. The register empties for a cycle after every handover, so the
-  // sequencer sees its own ready update before the next one.
+  // z write. The sequencer's ready is used from a flop, and it falls only at
+  // a handover. The register empties for a cycle after every handover, so the
+  // flop has seen the sequencer's update before the next one.
   reg [MF_CTXQ_AW:0] mf_ends_q;
   reg mf_hov_valid_q;
   reg [MF_CTXQ_W-1:0] mf_hov_q;
+  reg mf_blk_ready_q;
 
   assign mf_hov_load = !mf_hov_valid_q && mf_ctxq_out_valid &&
       (mf_ends_q != {(MF_CTXQ_AW + 1) {1'b0}});
-  assign mf_blk_valid = mf_hov_valid_q && seq_blk_ready;
+  assign mf_blk_valid = mf_hov_valid_q && mf_blk_ready_q;
   assign mf_blk_ctx = mf_hov_q[BZ_BCTX_W-1:0];
   assign mf_blk_zbuf = mf_hov_q[MF_CTXQ_W-1-:MF_ZBUF_W];
 
@@ -462,10 +479,13 @@ module bz_mf (
     if (!rst_n) begin
       mf_ends_q <= {(MF_CTXQ_AW + 1) {1'b0}};
       mf_hov_valid_q <= 1'b0;
+      mf_blk_ready_q <= 1'b0;
       mf_in_done <= 1'b0;
       mf_plane_release <= 1'b0;
       mf_plane_release_idx <= 1'b0;
     end else begin
+      mf_blk_ready_q <= seq_blk_ready;
+
       if (mf_dp_end && !mf_hov_load) begin
         mf_ends_q <= mf_ends_q + 1'b1;
       end else if (mf_hov_load && !mf_dp_end) begin
