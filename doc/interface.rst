@@ -143,8 +143,9 @@ The ingress has an input buffer of 16 beats. From edge R of the reset on,
 packet is held (TREADY low) until the slot at the ingress cursor has its
 channel loaded, or is erased, and a z buffer is free. TREADY is also low while
 the ingress waits for the descriptor of the next slot, so after reset no beat
-is taken before the first descriptor is pushed and its channel has loaded. A
-discarded packet is accepted at one beat per cycle.
+is taken before the first descriptor is pushed and its channel has loaded.
+Note that the first cycle of such a wait can still accept one beat of a packet
+that has already started. A discarded packet is accepted at one beat per cycle.
 
 Channel-estimate stream
 -----------------------

@@ -165,7 +165,10 @@ subcarrier and the user mask, and is shared by the distributed build.
 
 ``bz_mf`` claims a z buffer from the sequencer for each block that is not
 erased, writes ``zm`` per subcarrier and hands the block's context over when
-the last subcarrier is written.
+the last subcarrier is written. The sequencer holds an offered buffer until it
+is taken, so ``bz_mf`` decides the claim on a registered copy of the offer and
+raises ``mf_zb_take`` one cycle later. It also registers ``seq_blk_ready``,
+which can only fall at a handover.
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
