@@ -404,9 +404,9 @@ Point                          Not exercised
 ============================== ===============================================
 ``bz_ctrl.v:368``              a write to IRQ_STATUS, which the testbench never
                                does
-``bz_mf.v:230``                the first beat of an expected block waiting for
+``bz_mf.v:253``                the first beat of an expected block waiting for
                                a z buffer or context queue room
-``bz_mf.v:245``                a block skipped by a tag ahead while the context
+``bz_mf.v:268``                a block skipped by a tag ahead while the context
                                queue is full
 ``bz_seq.v:598``               a DFT write for a block in the cycle that its
                                reading pass issues its last subcarrier
