@@ -74,21 +74,24 @@ module bz_chan (
   input wire seq_gbuf_release;
   input wire [CHAN_GBUF_W-1:0] seq_gbuf_release_idx;
 
+  genvar gs;
   genvar gp;
   genvar gu;
   integer lane;
 
   // Input buffer
-  wire chan_fifo_in_ready;
-  wire chan_fifo_out_valid;
-  wire [CHAN_BEAT_W-1:0] chan_fifo_out_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // Ready and valid tell all the loader needs of the buffer
-  wire [CHAN_FIFO_AW:0] chan_fifo_level;
-  // verilator lint_on UNUSEDSIGNAL
+  // A beat is registered at the port, and the loader takes it from that edge
+  // register or, after a wait, from the two FIFO entries behind it. No enable
+  // of the beat's flops comes from the port.
   reg chan_pop;
   reg chan_pkt_q;
   reg [2:0] chan_state_q;
+  reg chan_edge_valid_q;
+  reg chan_room_q;
+  reg [CHAN_FIFO_AW:0] chan_buf_count_q;
+  reg [CHAN_FIFO_AW-1:0] chan_buf_wr_q;
+  reg [CHAN_FIFO_AW-1:0] chan_buf_rd_q;
+  wire [CHAN_BEAT_W-1:0] chan_hd_beat;
 
   // Ready opens one edge after the reset release, from a flop so that no path
   // runs from rst_n to the port. A first beat is taken only when a slot is
@@ -103,36 +106,117 @@ module bz_chan (
     end
   end
 
-  assign s_chn_tready = chan_live_q && chan_fifo_in_ready &&
+  assign s_chn_tready = chan_live_q && chan_room_q &&
       (chan_pkt_q || (chan_state_q == CHAN_LD_OPEN));
+
+  wire chan_take = s_chn_tvalid && s_chn_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_pkt_q <= 1'b0;
-    end else if (s_chn_tvalid && s_chn_tready) begin
+    end else if (chan_take) begin
       chan_pkt_q <= !s_chn_tlast;
     end
   end
 
-  bz_fifo #(
-      .WIDTH (CHAN_BEAT_W),
-      .DEPTH (CHAN_FIFO_DEPTH),
-      .ADDR_W(CHAN_FIFO_AW)
-  ) u_in_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fifo_in_valid(s_chn_tvalid && s_chn_tready),
-      .fifo_in_ready(chan_fifo_in_ready),
-      .fifo_in_data({s_chn_tlast, s_chn_tuser, s_chn_tdata}),
-      .fifo_out_valid(chan_fifo_out_valid),
-      .fifo_out_ready(chan_pop),
-      .fifo_out_data(chan_fifo_out_data),
-      .fifo_level(chan_fifo_level)
-  );
+  // Head of the buffer: the oldest FIFO entry, or the edge register when the
+  // FIFO is empty
+  wire chan_hd_in_buf = (chan_buf_count_q != {(CHAN_FIFO_AW + 1) {1'b0}});
+  wire chan_hd_valid = chan_hd_in_buf || chan_edge_valid_q;
+  wire chan_buf_pop = chan_pop && chan_hd_in_buf;
+  wire chan_buf_push = chan_edge_valid_q && chan_room_q && !(chan_pop && !chan_hd_in_buf);
 
-  wire chan_hd_last = chan_fifo_out_data[CHAN_BEAT_W-1];
-  wire [BZ_TAG_W-1:0] chan_hd_tag = chan_fifo_out_data[BZ_AXIS_W+:BZ_TAG_W];
-  wire [BZ_AXIS_W-1:0] chan_hd_data = chan_fifo_out_data[BZ_AXIS_W-1:0];
+  reg [CHAN_FIFO_AW:0] chan_buf_count_d;
+  reg [CHAN_FIFO_AW-1:0] chan_buf_wr_d;
+  reg [CHAN_FIFO_AW-1:0] chan_buf_rd_d;
+
+  always @(*) begin
+    chan_buf_count_d = chan_buf_count_q;
+    chan_buf_wr_d = chan_buf_wr_q;
+    chan_buf_rd_d = chan_buf_rd_q;
+    if (chan_buf_push && !chan_buf_pop) begin
+      chan_buf_count_d = chan_buf_count_q + 1'b1;
+    end else if (chan_buf_pop && !chan_buf_push) begin
+      chan_buf_count_d = chan_buf_count_q - 1'b1;
+    end
+    if (chan_buf_push) begin
+      chan_buf_wr_d = (chan_buf_wr_q == CHAN_FIFO_DEPTH[CHAN_FIFO_AW-1:0] - 1'b1) ?
+          {CHAN_FIFO_AW{1'b0}} : chan_buf_wr_q + 1'b1;
+    end
+    if (chan_buf_pop) begin
+      chan_buf_rd_d = (chan_buf_rd_q == CHAN_FIFO_DEPTH[CHAN_FIFO_AW-1:0] - 1'b1) ?
+          {CHAN_FIFO_AW{1'b0}} : chan_buf_rd_q + 1'b1;
+    end
+  end
+
+  wire chan_room_d = (chan_buf_count_d != CHAN_FIFO_DEPTH[CHAN_FIFO_AW:0]);
+  wire [CHAN_FIFO_DEPTH-1:0] chan_entry_en_d =
+      {CHAN_FIFO_DEPTH{chan_room_d}} & ({{(CHAN_FIFO_DEPTH - 1) {1'b0}}, 1'b1} << chan_buf_wr_d);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_edge_valid_q <= 1'b0;
+      chan_room_q <= 1'b1;
+      chan_buf_count_q <= {(CHAN_FIFO_AW + 1) {1'b0}};
+      chan_buf_wr_q <= {CHAN_FIFO_AW{1'b0}};
+      chan_buf_rd_q <= {CHAN_FIFO_AW{1'b0}};
+    end else begin
+      // Without room the edge beat stays, and TREADY is low
+      chan_edge_valid_q <= chan_take || (chan_edge_valid_q && !chan_room_q);
+      chan_room_q <= chan_room_d;
+      chan_buf_count_q <= chan_buf_count_d;
+      chan_buf_wr_q <= chan_buf_wr_d;
+      chan_buf_rd_q <= chan_buf_rd_d;
+    end
+  end
+
+  // Edge register and FIFO entries, by lane
+  // The edge register loads whenever the FIFO has room, because its beat then
+  // leaves for the FIFO or the loader in the same cycle, and the entry at the
+  // write pointer is written whenever it is free. Each lane has its own
+  // enable flops, kept apart, because one net to all 261 flops of a word
+  // misses the clock. The last slice holds TLAST and TUSER.
+  wire [CHAN_BEAT_W-1:0] chan_in_beat = {s_chn_tlast, s_chn_tuser, s_chn_tdata};
+
+  generate
+    for (gs = 0; gs <= BZ_NGRP; gs = gs + 1) begin : g_in_slice
+      localparam integer LSB = gs * BZ_LANE_W;
+      localparam integer WIDTH = (gs == BZ_NGRP) ? CHAN_BEAT_W - BZ_AXIS_W : BZ_LANE_W;
+
+      (* keep *) reg edge_load_q;
+      (* keep *) reg [CHAN_FIFO_DEPTH-1:0] entry_en_q;
+      reg [WIDTH-1:0] edge_q;
+      reg [WIDTH-1:0] entry_q[0:CHAN_FIFO_DEPTH-1];
+      integer entry;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          edge_load_q <= 1'b1;
+          entry_en_q <= {{(CHAN_FIFO_DEPTH - 1) {1'b0}}, 1'b1};
+        end else begin
+          edge_load_q <= chan_room_d;
+          entry_en_q <= chan_entry_en_d;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (edge_load_q) begin
+          edge_q <= chan_in_beat[LSB+:WIDTH];
+        end
+        for (entry = 0; entry < CHAN_FIFO_DEPTH; entry = entry + 1) begin
+          if (entry_en_q[entry]) begin
+            entry_q[entry] <= edge_q;
+          end
+        end
+      end
+
+      assign chan_hd_beat[LSB+:WIDTH] = chan_hd_in_buf ? entry_q[chan_buf_rd_q] : edge_q;
+    end
+  endgenerate
+
+  wire chan_hd_last = chan_hd_beat[CHAN_BEAT_W-1];
+  wire [BZ_TAG_W-1:0] chan_hd_tag = chan_hd_beat[BZ_AXIS_W+:BZ_TAG_W];
+  wire [BZ_AXIS_W-1:0] chan_hd_data = chan_hd_beat[BZ_AXIS_W-1:0];
 
   // Slot claimed by the loader
   reg [BZ_TAG_W-1:0] chan_tag_q;
@@ -200,7 +284,7 @@ module bz_chan (
         end
       end
       CHAN_LD_OPEN: begin
-        if (chan_fifo_out_valid) begin
+        if (chan_hd_valid) begin
           if (chan_tag_equal) begin
             chan_pop = 1'b1;
             chan_restart = 1'b1;
@@ -227,7 +311,7 @@ module bz_chan (
         end
       end
       CHAN_LD_LOAD: begin
-        if (chan_fifo_out_valid) begin
+        if (chan_hd_valid) begin
           chan_pop = 1'b1;
           if (chan_at_last && chan_hd_last) begin
             chan_write   = 1'b1;
@@ -246,7 +330,7 @@ module bz_chan (
         end
       end
       CHAN_LD_SKIP, CHAN_LD_FLUSH: begin
-        if (chan_fifo_out_valid) begin
+        if (chan_hd_valid) begin
           chan_pop = 1'b1;
           if (chan_hd_last) begin
             chan_state_d = (chan_state_q == CHAN_LD_SKIP) ? CHAN_LD_OPEN : CHAN_LD_DRAIN;
@@ -302,7 +386,7 @@ module bz_chan (
       end
 
       // One error per packet, also when its first beat waits through several slots
-      if (chan_state_q == CHAN_LD_OPEN && chan_fifo_out_valid) begin
+      if (chan_state_q == CHAN_LD_OPEN && chan_hd_valid) begin
         chan_ahead_seen_q <= !chan_pop;
       end
 
