@@ -22,6 +22,8 @@ module bz_chan_chk (
     seq_gbuf_release_idx,
     state,
     packet,
+    edge_valid,
+    buf_count,
     ncode,
     plane,
     gbuf,
@@ -62,6 +64,8 @@ module bz_chan_chk (
   input logic [CHAN_GBUF_W-1:0] seq_gbuf_release_idx;
   input logic [2:0] state;
   input logic packet;
+  input logic edge_valid;
+  input logic [CHAN_FIFO_AW:0] buf_count;
   input logic [1:0] ncode;
   input logic plane;
   input logic [CHAN_GBUF_W-1:0] gbuf;
@@ -98,6 +102,16 @@ module bz_chan_chk (
   // Stream
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_chn_tready);
+
+  // A beat is taken only when the edge register frees this cycle, and the
+  // edge beat waits while the FIFO is full
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_chn_tready |-> buf_count != CHAN_FIFO_DEPTH);
+
+  a_edge_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_valid && buf_count == CHAN_FIFO_DEPTH |=> edge_valid);
 
   a_first_beat_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,6 +207,8 @@ bind bz_chan bz_chan_chk u_bz_chan_chk (
     .seq_gbuf_release_idx(seq_gbuf_release_idx),
     .state(chan_state_q),
     .packet(chan_pkt_q),
+    .edge_valid(chan_edge_valid_q),
+    .buf_count(chan_buf_count_q),
     .ncode(chan_ncode_q),
     .plane(chan_plane_q),
     .gbuf(chan_gbuf_q),
