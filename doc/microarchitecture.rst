@@ -158,6 +158,10 @@ between the units. Each beat in ``bz_mf`` waits two cycles after its read, so
 it meets its words in the same stage as with a one-cycle read, and its
 exponent read leaves after that wait.
 
+A channel beat is registered where it enters ``bz_chan``. The loader takes it
+from that register in the next cycle, or from the two FIFO entries behind it
+while the loader waits, and ``s_chn_tready`` is low while the FIFO is full.
+
 The G word holds ``gd[u]`` at ``[18u+17:18u]``, off-diagonal ``o`` at
 ``144 + 36o + 35 .. 144 + 36o`` as ``{Im, Re}``, and ``s`` at the top four bits.
 The normalize-and-write path (``bz_chan_norm``) takes 36 exact entries of one
@@ -545,6 +549,7 @@ LLR FIFO                       1,280 beats, in 320 words of four beats. A final
                                pass at N = 256 and 256-QAM reserves up to 1,042.
 IDFT input buffer              64 subcarriers
 Antenna input buffer           16 beats
+Channel input buffer           3 beats, an edge register and two FIFO entries
 Radio-unit skew FIFOs          32 beats and a head register each, enough for
                                the combiner's slot turnaround at line rate
 ============================== ===================================================
