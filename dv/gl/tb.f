@@ -1,5 +1,6 @@
 dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_top_chk.sv
+dv/checkers/bz_stream_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_reset_mon.sv
 dv/tb/bz_tb_axis_src.sv

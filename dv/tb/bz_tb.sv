@@ -758,6 +758,7 @@ module bz_tb;
     void'($value$plusargs("power_reset_edges=%d", power_reset_edges));
     reset_test = $test$plusargs("reset_test");
     u_reset_mon.block_name = "bz_central_top";
+    u_dut.u_stream_chk.case_name = case_name;
     u_reset_mon.armed = reset_test;
     ant_spread = $test$plusargs("ant_spread");
     u_ant.measure = $test$plusargs("ant_schedule");
@@ -876,7 +877,9 @@ module bz_tb;
       );
     if (u_sb.errors > 0) failed_checks["scoreboard"] += u_sb.errors;
     if (u_dut.u_top_chk.failures > 0) failed_checks["checker"] += u_dut.u_top_chk.failures;
-    errors += u_sb.errors + u_dut.u_top_chk.failures;
+    foreach (u_dut.u_stream_chk.failed[name])
+      failed_checks[name] += u_dut.u_stream_chk.failed[name];
+    errors += u_sb.errors + u_dut.u_top_chk.failures + u_dut.u_stream_chk.failures;
     if (errors == 0) begin
       $display("[tb] case %s: PASSED", case_name);
     end else begin

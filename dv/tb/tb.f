@@ -10,6 +10,7 @@ dv/checkers/bz_seq_scal_chk.sv
 dv/checkers/bz_solver_chk.sv
 dv/checkers/bz_xform_chk.sv
 dv/checkers/bz_top_chk.sv
+dv/checkers/bz_stream_chk.sv
 dv/checkers/bz_formal_props_chk.sv
 dv/checkers/bz_cover_chk.sv
 dv/tb/bz_tb_apb_master.sv
