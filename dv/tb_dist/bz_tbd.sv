@@ -967,6 +967,7 @@ module bz_tbd;
     if (sink_mode == "ready") ready_pct = 100;
     reset_test = $test$plusargs("reset_test");
     u_reset_mon.block_name = "bz_distributed_top";
+    u_dut.u_port_chk.case_name = case_name;
     u_reset_mon.armed = reset_test;
     void'($value$plusargs("max_errors=%d", u_sb.max_errors));
     void'($value$plusargs("ru_pace=%s", ru_pace));
@@ -1072,7 +1073,7 @@ module bz_tbd;
 
     $display("[tbd] case %s: %0d cycles, %0d RU beats, %0d LLR beats, %0d stalled LLR cycles",
              case_name, bz_tbd_pkg::cycle, ru_beats, llr_beats, u_sink.stall_cycles);
-    errors += u_sb.errors;
+    errors += u_sb.errors + u_dut.u_port_chk.failures;
     if (errors == 0) $display("[tbd] case %s: PASSED", case_name);
     else $display("[tbd] case %s: FAILED, %0d errors", case_name, errors);
     $finish;

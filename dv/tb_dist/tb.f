@@ -8,6 +8,7 @@ dv/checkers/bz_seq_chk.sv
 dv/checkers/bz_seq_scal_chk.sv
 dv/checkers/bz_solver_chk.sv
 dv/checkers/bz_xform_chk.sv
+dv/checkers/bz_dist_port_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_llr_sink.sv
 dv/tb/bz_tb_llr_sb.sv
