@@ -588,6 +588,7 @@ module bz_ce_tb;
 
     load_script({case_dir, "/script.txt"});
     u_reset_mon.block_name = "bz_ce_top";
+    u_dut.u_ce_stream_chk.case_name = case_name;
     foreach (script_line[i]) if (reset_line(i)) u_reset_mon.armed = 1;
     u_pil.load({case_dir, "/pilots.txt"});
     u_sb.case_name = case_name;
@@ -676,7 +677,7 @@ module bz_ce_tb;
         case_name, cycle, pushes, u_pil.beats_sent, u_sb.chn_seen, u_sb.stat_seen, checks, resets,
         u_sink.stall_cycles);
     u_dut.u_ce_top_chk.report_coverage(case_name);
-    errors += u_sb.errors + u_dut.u_ce_top_chk.failures;
+    errors += u_sb.errors + u_dut.u_ce_top_chk.failures + u_dut.u_ce_stream_chk.failures;
     if (errors == 0) $display("[tb] case %s: PASSED", case_name);
     else $display("[tb] case %s: FAILED, %0d errors", case_name, errors);
     $finish;

@@ -3,6 +3,7 @@
 -f rtl/estimator.f
 dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_ce_top_chk.sv
+dv/checkers/bz_ce_stream_chk.sv
 dv/checkers/bz_ce_ctrl_chk.sv
 dv/checkers/bz_ce_in_chk.sv
 dv/checkers/bz_ce_idft_chk.sv
