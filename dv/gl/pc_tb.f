@@ -3,6 +3,7 @@
 +incdir+rtl/common
 dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_pc_top_chk.sv
+dv/checkers/bz_pc_stream_chk.sv
 dv/tb/bz_tb_apb_master.sv
 dv/tb/bz_tb_reset_mon.sv
 dv/pc_tb/bz_pc_tb_src.sv

@@ -987,6 +987,7 @@ module bz_pc_tb;
 
     load_script({case_dir, "/script.txt"});
     u_reset_mon.block_name = "bz_pc_top";
+    u_dut.u_pc_stream_chk.case_name = case_name;
     foreach (script_line[i]) if (reset_line(i)) u_reset_mon.armed = 1;
     u_chn.load({case_dir, "/chn.txt"});
     u_sym.load({case_dir, "/sym.txt"});
@@ -1094,7 +1095,7 @@ module bz_pc_tb;
         case_name, cycle, pushes, u_chn.beats_sent, u_sym.beats_sent, u_sb.ant_seen, u_sb.stat_seen,
         u_sb.bound_checks, checks, resets, u_sink.stall_cycles);
     u_dut.u_pc_top_chk.report_coverage(case_name);
-    errors += u_sb.errors + u_dut.u_pc_top_chk.failures;
+    errors += u_sb.errors + u_dut.u_pc_top_chk.failures + u_dut.u_pc_stream_chk.failures;
     if (errors == 0) $display("[tb] case %s: PASSED", case_name);
     else $display("[tb] case %s: FAILED, %0d errors", case_name, errors);
     $finish;

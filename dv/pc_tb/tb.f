@@ -3,6 +3,7 @@
 -f rtl/precoder.f
 dv/tb/bz_tb_text_pkg.sv
 dv/checkers/bz_pc_top_chk.sv
+dv/checkers/bz_pc_stream_chk.sv
 dv/checkers/bz_pc_ctrl_chk.sv
 dv/checkers/bz_pc_load_chk.sv
 dv/checkers/bz_pc_inv_chk.sv
