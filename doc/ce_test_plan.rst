@@ -208,6 +208,27 @@ a_pil_stable             the pilot source holds a stalled beat
 a_pil_valid_known        no X on s_pil_tvalid after R
 ======================== ======================================================
 
+``dv/checkers/bz_ce_stream_chk.sv``, also bound to ``bz_ce_top``, checks the
+pilot stream's input buffer from the ports. It counts the pilot beats since R
+and follows the accepted pushes on APB. A pilot packet offered before its
+push, as in ``reset_mid`` after the reset, must fill the buffer and only then
+see TREADY low.
+
+==================== ==========================================================
+Check                Fails when
+==================== ==========================================================
+``pil_buffer``       ``s_pil_tready`` is low at the edge after R, or low at any
+                     later edge before four pilot beats have moved since R
+``pil_descriptor``   a fifth beat of a pilot packet with block index 0 or 1
+                     moves while its tag is one of the next three tags to be
+                     pushed, so that its slot is not queued
+==================== ==========================================================
+
+The window of three tags keeps the packet at most 7 ahead of the slot being
+framed, which may already have left the queue of four, so the block cannot
+take it for a packet that is behind and discard it. Every run prints these
+failures with ``[tb] case NAME: CHECK check:`` and counts them in its errors.
+
 Cover points
 ------------
 

@@ -191,6 +191,39 @@ checker in ``dv/checkers`` (``bz_pc_ctrl_chk``, ``bz_pc_load_chk``,
 FIFOs, pair ownership, one access per one-port bank and the simulation copies
 of the proofs of ``make formal-pc``.
 
+``dv/checkers/bz_pc_stream_chk.sv`` is bound to ``bz_pc_top`` as well and
+checks when the input streams may move, which the scoreboard cannot see. It
+follows the accepted pushes on APB and the loader's expected slot on the
+channel stream by the tag rules of the interface. On the symbol and antenna
+streams it follows the expected block while every packet is that block at its
+length. The checks that compare the streams stop for the rest of the run at
+the first packet, or first beat offered, that is out of order.
+
+==================== ==========================================================
+Check                Fails when
+==================== ==========================================================
+``chn_descriptor``   the first beat of a channel packet moves while its tag
+                     names a slot 0 to 7 ahead of the loader's expected slot
+                     that has not been pushed
+``chn_discard``      a beat of a channel packet being discarded (tag behind,
+                     or past beat 64N) is held once a discarded beat of it has
+                     moved
+``sym_discard``      a symbol beat past beat N is held once a beat past N of
+                     the same packet has moved, N being that of the latest
+                     slot pushed with the packet's tag
+``chn_pair``         the first beat of slot k's channel moves at or before the
+                     edge of the last antenna beat of slot k - 2, which owns
+                     the pair that slot k needs
+``sym_beta``         a symbol beat after the first of a block moves at or
+                     before the edge of its slot's last channel beat, before
+                     which the slot's beta step cannot have finished
+==================== ==========================================================
+
+For example, in ``every_n`` slot 2's channel may start only after the last
+antenna beat of slot 0, and the second symbol beat of each block only after
+its slot's last channel beat. Every run prints these failures with
+``[tb] case NAME: CHECK check:`` and counts them in its errors.
+
 Cover points
 ------------
 

@@ -48,8 +48,8 @@ and a random initial state, and ``make test-top`` adds the extra runs of
 Every check of the testbench has a name (``backpressure``, ``latency``,
 ``counters`` and so on), which its error message carries. At the end of a
 failed run the testbench lists the failed checks, with ``scoreboard`` for LLR
-mismatches, ``checker`` for the bound checkers' failures and ``watchdog`` for
-a stalled stream. A run that fails today is listed in
+mismatches, ``checker`` for the bound checkers' failures, ``watchdog`` for
+a stalled stream and the stream monitor's own names (section Stream rules). A run that fails today is listed in
 ``dv/tests/known_failures.txt`` with the one check it fails and the reason.
 Such a run is reported but does not fail the target only when that check is
 the only one listed and every error message of its log is that check's own,
@@ -306,6 +306,66 @@ blocks (``DIST_SHORT_RESET_RUNS``). The 32 runs take a few minutes at
 The interface requires ``rst_n`` to be held low for at least two rising edges,
 so a pulse across one edge is not run. Once the synchronizer samples both
 edges, such a pulse may not reset the block at all.
+
+Stream rules
+------------
+
+The scoreboard sees every LLR, but not when the block takes an input beat. A
+change of TREADY timing that the interface forbids often leaves the LLRs
+intact, so two monitors check these rules at the ports. They see nothing but
+the ports, so the gate-level smoke run binds the central build's monitor to
+the netlist as well.
+
+``dv/checkers/bz_stream_chk.sv`` is bound to ``bz_central_top``. It follows
+the accepted descriptor pushes on APB and the loader's expected slot on the
+channel stream by the tag rules of the specification. On the antenna stream
+it follows the ingress cursor as long as every packet taken is the expected
+block at its length. The checks that compare the two streams stop for the
+rest of the run at the first packet, or first beat offered, that is not the
+expected one, because the block may erase slots before it takes such a beat.
+Each check has its own name in the testbench's list of failed checks, so a
+run can be listed in ``dv/tests/known_failures.txt`` for one of them.
+
+=================== ===========================================================
+Check               Fails when
+=================== ===========================================================
+``chn_descriptor``  the first beat of a channel packet moves while its tag
+                    names a slot 0 to 7 ahead of the loader's expected slot
+                    that has not been pushed
+``ant_descriptor``  the same on the antenna stream, measured from the cursor
+``ant_first_beat``  the first beat of the expected antenna block moves at or
+                    before the edge at which its slot's channel packet ended,
+                    loaded or erased
+``chn_plane``       the first beat of slot k's channel packet moves at or
+                    before the edge of the last antenna beat of slot k - 2,
+                    whose block must have left the matched filter to free the
+                    H^H plane
+=================== ===========================================================
+
+For example, with slots 0 and 1 pushed and slot 0 streaming, the first beat
+of block 0 of slot 1 may move only after the last beat of slot 1's channel
+packet. On the RTL of this release the input buffer takes beats of that
+block while the channel still loads (12 beats of slot 1 in
+``mod_n64@random@1``), and the ingress holds only the beat at the head of the
+buffer. Every run in which a slot after the first offers its first antenna
+block before its channel has loaded fails ``ant_first_beat``, and those runs
+are listed as known failures until the interface or the RTL changes.
+
+``dv/checkers/bz_dist_port_chk.sv`` is bound to ``bz_distributed_top`` and
+checks the reset window in every run, the power-up reset included, where the
+reset monitor runs only in reset runs. From the edge after A up to R,
+``pready``, every ``s_ru_tready``, ``m_llr_tvalid`` and ``irq`` must be low and
+nothing may move (``reset_ports``). After R ``pready`` must be high and
+``s_ru_tready``, ``m_llr_tvalid``, ``irq`` and every LLR beat must be free of X
+(``outputs_known``). The X checks can only fail in a four-state run, because
+the two-state start of ``make test-dist`` has no X. The distributed testbench
+counts these failures in its error total.
+
+The rules these monitors cannot see are the input buffer's fill level behind
+``s_ant_tready``, a free z buffer, the G buffer's release by the solver and a
+discarded antenna packet's rate, because each depends on state behind the
+ports. The line-rate runs bound the first of these through their
+backpressure target.
 
 Cover points
 ------------
