@@ -107,7 +107,6 @@ module bz_demap_chk (
 
   localparam int RSV_LIMIT = DM_FIFO_CAP - 2;
 
-  wire  hold = xf_i_valid && xf_i_first && !seq_ctx_rdy[xf_i_hdl];
   wire  pop = m_llr_tvalid && m_llr_tready;
 
   // Reset. A simulation that starts with rst_n already low sees no reset edge,
@@ -131,11 +130,27 @@ module bz_demap_chk (
       m_llr_tlast
   ));
 
+  // A first sample taken before the scalars of its handle are ready makes
+  // the frame wait from the next cycle until they are
+  logic waiting;
+  logic [BZ_HDL_W-1:0] wait_hdl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+    end else if (waiting) begin
+      waiting <= !seq_ctx_rdy[wait_hdl];
+    end else if (xf_i_valid && dm_i_ready && xf_i_first && !seq_ctx_rdy[xf_i_hdl]) begin
+      waiting  <= 1'b1;
+      wait_hdl <= xf_i_hdl;
+    end
+  end
+
   // dm_i_ready drops only for FIFO room or a frame waiting for its scalars
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) !dm_i_ready |-> (int'(rsv) > RSV_LIMIT) || hold);
+  assert property (@(posedge clk) disable iff (!rst_n) !dm_i_ready |-> (int'(rsv) > RSV_LIMIT) || waiting);
   a_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (int'(rsv) <= RSV_LIMIT) && !hold |-> dm_i_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (int'(rsv) <= RSV_LIMIT) && !waiting |-> dm_i_ready);
 
   // FIFO bounds
   a_rsv_cap :

@@ -40,7 +40,7 @@ module bz_perf_demap_chk (
     input logic clk,
     input logic rst_n,
     input logic dm_pipe_en,
-    input logic dm_hold,
+    input logic dm_wait,
     input logic xf_i_valid
 );
 
@@ -56,7 +56,7 @@ module bz_perf_demap_chk (
 
   always_ff @(posedge clk) begin
     if (rst_n && xf_i_valid && !dm_pipe_en) fifo_stall <= fifo_stall + 1;
-    if (rst_n && dm_hold) scalar_wait <= scalar_wait + 1;
+    if (rst_n && dm_wait) scalar_wait <= scalar_wait + 1;
   end
 
   // With an always-ready sink the transforms must never wait for LLR FIFO room
@@ -80,6 +80,6 @@ bind bz_demap bz_perf_demap_chk u_perf_demap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .dm_pipe_en(dm_pipe_en),
-    .dm_hold(dm_hold),
+    .dm_wait(dm_wait_q),
     .xf_i_valid(xf_i_valid)
 );

@@ -3,6 +3,8 @@
 // max-log LLRs, then on the final pass the LLR packer and FIFO, and on earlier
 // passes the soft means back to the sbar buffer and the DFT plus the rho sums.
 // The enable drops only when the LLR FIFO could not take every beat in flight.
+// A first sample whose scalars are not ready is taken and waits in stage 1,
+// with the input closed, while the later stages run on.
 module bz_demap (
     clk,
     rst_n,
@@ -125,45 +127,61 @@ module bz_demap (
   genvar gl;
   genvar gd;
 
-  // Pipeline enable and input
+  // Stage valids and control
+  reg [DM_NSTAGE:1] dm_vld_q;
+  reg [CTL_W-1:0] dm_ctl_q[1:DM_NSTAGE];
+
+  // Pipeline enable and input. The ready port is registered, so a first
+  // sample is taken before its scalars are known to be ready. It then waits
+  // in stage 1, which reloads the scalars of its handle until they are.
   reg [DM_RSV_W-1:0] dm_rsv_q;
   reg dm_pipe_en_q;
+  reg dm_wait_q;
   wire dm_pipe_en = dm_pipe_en_q;
-  wire [BZ_HDL_W-1:0] dm_hdl_in = xf_i_pt[BZ_PT_HDL_LSB+:BZ_HDL_W];
-  wire dm_hold = xf_i_valid && xf_i_first && !seq_ctx_rdy[dm_hdl_in];
   wire dm_accept = xf_i_valid && dm_i_ready;
+  wire [BZ_HDL_W-1:0] dm_hdl_s1 = dm_ctl_q[1][CTL_PT_LSB+BZ_PT_HDL_LSB+:BZ_HDL_W];
+  wire [1:0] dm_c_s1 = dm_ctl_q[1][CTL_C_LSB+:2];
+  wire dm_pass1_s1 = dm_ctl_q[1][CTL_PT_LSB+BZ_PT_PASS1_BIT];
+  wire [BZ_HDL_W-1:0] dm_ctx_hdl = dm_wait_q ? dm_hdl_s1 : xf_i_pt[BZ_PT_HDL_LSB+:BZ_HDL_W];
+  wire [1:0] dm_ctx_c = dm_wait_q ? dm_c_s1 : xf_i_c;
+  wire dm_ctx_rdy = seq_ctx_rdy[dm_ctx_hdl];
+  wire dm_wait_next = dm_wait_q ? !dm_ctx_rdy : (dm_accept && xf_i_first && !dm_ctx_rdy);
+  wire dm_take = dm_wait_q ? dm_ctx_rdy : (dm_accept && !(xf_i_first && !dm_ctx_rdy));
   wire [NLANE-1:0] dm_act_in;
   wire [2*NLANE-1:0] dm_mod_in;
   wire [BZ_F_W-1:0] dm_ig_in[0:NLANE-1];
 
-  assign dm_i_ready = dm_pipe_en && !dm_hold;
+  assign dm_i_ready = dm_pipe_en && !dm_wait_q;
 
   generate
     for (gl = 0; gl < NLANE; gl = gl + 1) begin : g_ctx
-      wire [4:0] index = {dm_hdl_in, xf_i_c, gl[0]};
+      wire [4:0] index = {dm_ctx_hdl, dm_ctx_c, gl[0]};
       assign dm_ig_in[gl] = seq_ctx_ig[index*BZ_F_W+:BZ_F_W];
       assign dm_mod_in[2*gl+:2] = seq_ctx_mod[index*2+:2];
       assign dm_act_in[gl] = seq_ctx_mask[index];
     end
   endgenerate
 
-  // Stage valids and control
-  reg [DM_NSTAGE:1] dm_vld_q;
-  reg [CTL_W-1:0] dm_ctl_q[1:DM_NSTAGE];
-  wire [CTL_W-1:0] dm_ctl_in = {
-    dm_mod_in, dm_act_in, xf_i_last, xf_i_first, xf_i_c, xf_i_n, xf_i_pt
-  };
+  // Stage 1 loads a new sample, or reloads the scalars of a waiting one
+  wire [CTL_ACT_LSB-1:0] dm_ctl_own = dm_wait_q ? dm_ctl_q[1][CTL_ACT_LSB-1:0] :
+      {xf_i_last, xf_i_first, xf_i_c, xf_i_n, xf_i_pt};
+  wire [CTL_W-1:0] dm_ctl_in = {dm_mod_in, dm_act_in, dm_ctl_own};
 
   // The last stage feeds the DFT, the sbar write-back and the rho sums, which
   // never wait, so its valid is a pulse per sample.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dm_vld_q <= {DM_NSTAGE{1'b0}};
+      dm_vld_q  <= {DM_NSTAGE{1'b0}};
+      dm_wait_q <= 1'b0;
     end else begin
+      if (dm_pipe_en && !dm_wait_q) begin
+        dm_vld_q[1] <= dm_accept;
+      end
       if (dm_pipe_en) begin
-        dm_vld_q[DM_NSTAGE-1:1] <= {dm_vld_q[DM_NSTAGE-2:1], dm_accept};
+        dm_vld_q[DM_NSTAGE-1:2] <= {dm_vld_q[DM_NSTAGE-2:2], dm_vld_q[1] && !dm_wait_q};
       end
       dm_vld_q[DM_NSTAGE] <= dm_pipe_en && dm_vld_q[DM_NSTAGE-1];
+      dm_wait_q <= dm_wait_next;
     end
   end
 
@@ -172,10 +190,14 @@ module bz_demap (
       for (k = 1; k <= DM_NSTAGE; k = k + 1) begin
         dm_ctl_q[k] <= {CTL_W{1'b0}};
       end
-    end else if (dm_pipe_en) begin
-      dm_ctl_q[1] <= dm_ctl_in;
-      for (k = 2; k <= DM_NSTAGE; k = k + 1) begin
-        dm_ctl_q[k] <= dm_ctl_q[k-1];
+    end else begin
+      if (dm_pipe_en || dm_wait_q) begin
+        dm_ctl_q[1] <= dm_ctl_in;
+      end
+      if (dm_pipe_en) begin
+        for (k = 2; k <= DM_NSTAGE; k = k + 1) begin
+          dm_ctl_q[k] <= dm_ctl_q[k-1];
+        end
       end
     end
   end
@@ -219,9 +241,11 @@ module bz_demap (
     endcase
   end
 
-  // sbar read: bank 0 as the sample with c = 0 is taken, bank 1 one cycle
-  // later. Words land in one of two sets by the parity of n, so time n+1 can
-  // arrive while time n is still being used. Pass 1 reads nothing.
+  // sbar read: bank 0 in the cycle after a sample with c = 0 is taken with
+  // its scalars, bank 1 in the cycle after that. Words land in one of two sets
+  // by the parity of n, so time n+1 can arrive while time n is still being
+  // used. Pass 1 reads nothing.
+  reg dm_sb_rd0_q;
   reg dm_sb_rd1_q;
   reg [BZ_HDL_W-1:0] dm_sb_rd_hdl_q;
   reg [BZ_LOG2NMAX-1:0] dm_sb_rd_addr_q;
@@ -229,25 +253,27 @@ module bz_demap (
   reg dm_sb_set_q;
   reg [SBW_W-1:0] dm_sbw0_q[0:1];
   reg [SBW_W-1:0] dm_sbw1_q[0:1];
-  wire dm_sb_rd0 = dm_accept && (xf_i_c == 2'd0) && !xf_i_pt[BZ_PT_PASS1_BIT];
+  wire dm_pass1_take = dm_wait_q ? dm_pass1_s1 : xf_i_pt[BZ_PT_PASS1_BIT];
 
-  assign dm_sb_rd_en   = dm_sb_rd0 || dm_sb_rd1_q;
+  assign dm_sb_rd_en   = dm_sb_rd0_q || dm_sb_rd1_q;
   assign dm_sb_rd_bank = dm_sb_rd1_q;
-  assign dm_sb_rd_hdl  = dm_sb_rd1_q ? dm_sb_rd_hdl_q : dm_hdl_in;
-  assign dm_sb_rd_addr = dm_sb_rd1_q ? dm_sb_rd_addr_q : xf_i_n;
+  assign dm_sb_rd_hdl  = dm_sb_rd_hdl_q;
+  assign dm_sb_rd_addr = dm_sb_rd_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dm_sb_rd0_q     <= 1'b0;
       dm_sb_rd1_q     <= 1'b0;
       dm_sb_cap1_q    <= 1'b0;
       dm_sb_rd_hdl_q  <= {BZ_HDL_W{1'b0}};
       dm_sb_rd_addr_q <= {BZ_LOG2NMAX{1'b0}};
       dm_sb_set_q     <= 1'b0;
     end else begin
-      dm_sb_rd1_q  <= dm_sb_rd0;
+      dm_sb_rd0_q  <= dm_take && (dm_ctx_c == 2'd0) && !dm_pass1_take;
+      dm_sb_rd1_q  <= dm_sb_rd0_q;
       dm_sb_cap1_q <= dm_sb_rd1_q;
-      if (dm_sb_rd0) begin
-        dm_sb_rd_hdl_q  <= dm_hdl_in;
+      if (dm_accept && (xf_i_c == 2'd0)) begin
+        dm_sb_rd_hdl_q  <= xf_i_pt[BZ_PT_HDL_LSB+:BZ_HDL_W];
         dm_sb_rd_addr_q <= xf_i_n;
         dm_sb_set_q     <= xf_i_n[0];
       end
@@ -264,7 +290,9 @@ module bz_demap (
     end
   end
 
-  // Soft symbol of each lane at stage 3, zero in pass 1 and for inactive users
+  // Soft symbol of each lane at stage 3, zero in pass 1 and for inactive users.
+  // Bank 1 of a sample with c = 0 comes back while that sample is in stage 3,
+  // so it is taken from the port there.
   wire dm_sb_set_s3 = dm_ctl_s3[CTL_N_LSB];
   wire [1:0] dm_c_s3 = dm_ctl_s3[CTL_C_LSB+:2];
   wire dm_pass1_s3 = dm_ctl_s3[CTL_PT_LSB+BZ_PT_PASS1_BIT];
@@ -273,7 +301,7 @@ module bz_demap (
   wire [BZ_CPLX_W-1:0] dm_sb_s3[0:NLANE-1];
 
   assign dm_sbw_s3[0] = dm_sbw0_q[dm_sb_set_s3];
-  assign dm_sbw_s3[1] = dm_sbw1_q[dm_sb_set_s3];
+  assign dm_sbw_s3[1] = (dm_sb_cap1_q && (dm_c_s3 == 2'd0)) ? seq_sb_rd_data : dm_sbw1_q[dm_sb_set_s3];
 
   // Lane datapaths, one per real dimension
   wire [BZ_F_W-1:0] dm_b_s5[0:NLANE-1];
@@ -295,6 +323,7 @@ module bz_demap (
             .clk(clk),
             .rst_n(rst_n),
             .dim_en(dm_pipe_en),
+            .dim_hold_s1(dm_wait_q),
             .dim_y_s0(xf_i_data[gl*BZ_CPLX_W+gd*BZ_MANT_W+:BZ_MANT_W]),
             .dim_ig_s0(dm_ig_in[gl]),
             .dim_mod_s0(dm_mod_in[2*gl+:2]),
@@ -419,7 +448,7 @@ module bz_demap (
   wire [BZ_CPLX_W-1:0] dm_sbar1_s20 = {dm_sbar_s20[3], dm_sbar_s20[2]};
   wire dm_wb_word = dm_out_s20 && (dm_c_s20 == 2'd3);
   wire dm_wb1_go = dm_wb_pend_q[1] && !dm_sb_rd1_q;
-  wire dm_wb0_go = dm_wb_pend_q[0] && !dm_sb_rd0 && !dm_wb1_go;
+  wire dm_wb0_go = dm_wb_pend_q[0] && !dm_sb_rd0_q && !dm_wb1_go;
 
   assign dm_sb_wr_en   = dm_wb1_go || dm_wb0_go;
   assign dm_sb_wr_bank = dm_wb1_go;

@@ -8,6 +8,17 @@ localparam [16:0] DM_SQES_16Q = 17'd25905;
 localparam [16:0] DM_SQES_64Q = 17'd53090;
 localparam [16:0] DM_SQES_256Q = 17'd106807;
 
+// yg of an xt saturated high and low, sat(rnd(xt * SQES, 16), 18) at
+// xt = 2^17 - 1 and -2^17
+localparam [17:0] DM_YG_HI_QPSK = 18'd23170;
+localparam [17:0] DM_YG_LO_QPSK = -18'sd23170;
+localparam [17:0] DM_YG_HI_16Q = 18'd51810;
+localparam [17:0] DM_YG_LO_16Q = -18'sd51810;
+localparam [17:0] DM_YG_HI_64Q = 18'd106179;
+localparam [17:0] DM_YG_LO_64Q = -18'sd106180;
+localparam [17:0] DM_YG_HI_256Q = 18'd131071;
+localparam [17:0] DM_YG_LO_256Q = -18'sd131072;
+
 // 2^17 / sqrt(Es), and 2^17 / sqrt(2 Es) for the DFT input at N = 128
 localparam [16:0] DM_ISQES_QPSK = 17'd92682;
 localparam [16:0] DM_ISQES_16Q = 17'd41449;

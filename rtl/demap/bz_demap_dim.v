@@ -3,10 +3,13 @@
 // LLRs. The soft bits of those LLRs give the nested soft mean, and from it the
 // sbar write-back, the DFT input and the product with the hard decision that
 // rho needs. Every stage advances on dim_en, so a frozen pass resumes in place.
+// Stage 1 can also keep its sample while the later stages run on, and then
+// reloads IG and the modulation, so a frame can wait there for its scalars.
 module bz_demap_dim (
     clk,
     rst_n,
     dim_en,
+    dim_hold_s1,
     dim_y_s0,
     dim_ig_s0,
     dim_mod_s0,
@@ -35,13 +38,16 @@ module bz_demap_dim (
   localparam [DM_SHIFT_W-1:0] LAM_OUT_WIDTH = BZ_LAMBDA_W[DM_SHIFT_W-1:0];
   localparam signed [DM_SHIFT_W-1:0] T_IN_WIDTH = BZ_MANT_W[DM_SHIFT_W-1:0];
   localparam [DM_SHIFT_W-1:0] T_OUT_WIDTH = DM_T_W[DM_SHIFT_W-1:0];
-  localparam integer XT_SUM_W = DM_PROD_W + 2;
+  localparam integer F_W = BZ_MANT_W + 1;
+  localparam signed [F_W:0] XT_MAX = 20'sd131071;
+  localparam signed [F_W:0] XT_MIN = -20'sd131072;
   localparam signed [DM_SHIFT_W-1:0] IG_IN_WIDTH = DM_PROD_W[DM_SHIFT_W-1:0];
   localparam [DM_SHIFT_W-1:0] IG_OUT_WIDTH = BZ_LAMBDA_W[DM_SHIFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire dim_en;
+  input wire dim_hold_s1;
   input wire [BZ_MANT_W-1:0] dim_y_s0;
   input wire [BZ_F_W-1:0] dim_ig_s0;
   input wire [1:0] dim_mod_s0;
@@ -79,16 +85,26 @@ module bz_demap_dim (
   reg signed [FLOOR_W-1:0] dm_floor_s3;
   // The sum's LSB is the rounding remainder
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [XT_SUM_W-1:0] dm_xt_sum;
+  wire signed [FLOOR_W:0] dm_f_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [XT_SUM_W-2:0] dm_xt_half;
-  reg signed [BZ_MANT_W-1:0] dm_xt_s4;
+  wire signed [FLOOR_W-1:0] dm_f_full;
+  reg signed [F_W-1:0] dm_f_s4;
+  reg signed [BZ_MANT_W-1:0] dm_sb_s4;
 
   // Grid scaling
   reg [BZ_FM_W-1:0] dm_sqes;
-  (* keep *) reg [BZ_FM_W-1:0] dm_sqes_s4;
+  // One SQES register per multiplier
+  (* keep *) reg [BZ_FM_W-1:0] dm_sqes_f_s4;
+  (* keep *) reg [BZ_FM_W-1:0] dm_sqes_sb_s4;
+  wire signed [F_W:0] dm_xt_sum = {dm_sb_s4[BZ_MANT_W-1], dm_sb_s4[BZ_MANT_W-1], dm_sb_s4} +
+      {dm_f_s4[F_W-1], dm_f_s4};
   wire signed [BZ_FE_W-1:0] dm_be_s5 = dim_b_s5[BZ_F_W-1:BZ_FM_W];
-  reg signed [DM_PROD_W-1:0] dm_pyg_s5;
+  reg signed [DM_PROD_W-1:0] dm_pf_s5;
+  reg signed [DM_PROD_W-1:0] dm_psb_s5;
+  reg dm_xt_hi_s5;
+  reg dm_xt_lo_s5;
+  reg [BZ_MANT_W-1:0] dm_yg_hi;
+  reg [BZ_MANT_W-1:0] dm_yg_lo;
   // Rounding sums. The dropped low bits are the remainder, and soft means,
   // sbar and dft_in stay within their stored widths, so top bits copy the sign.
   /* verilator lint_off UNUSEDSIGNAL */  // remainders and sign copies above
@@ -204,18 +220,22 @@ module bz_demap_dim (
       for (k = 1; k <= DM_S_NCODE; k = k + 1) begin
         dm_mod_q[k] <= 2'd0;
       end
-    end else if (dim_en) begin
-      dm_mod_q[1] <= dim_mod_s0;
-      for (k = 2; k <= DM_S_NCODE; k = k + 1) begin
-        dm_mod_q[k] <= dm_mod_q[k-1];
+    end else begin
+      if (dim_en || dim_hold_s1) begin
+        dm_mod_q[1] <= dim_mod_s0;
+      end
+      if (dim_en) begin
+        for (k = 2; k <= DM_S_NCODE; k = k + 1) begin
+          dm_mod_q[k] <= dm_mod_q[k-1];
+        end
       end
     end
   end
 
-  // Stages 1 to 4: xt = sat(sb + rnd(y * IG.m, -IG.e), 18). The shift is
-  // decoded beside the product and applied in stage 3. Stage 4 adds the
-  // rounding half and sb in one sum, (2 sb + floor + 1) / 2, and skips the
-  // 20-bit clamp of rnd() because any value it clips saturates xt as well.
+  // Stages 1 to 4: f = rnd(y * IG.m, -IG.e). The shift is decoded beside the
+  // product and applied in stage 3, and stage 4 rounds. Instead of the 20-bit
+  // clamp of rnd() we clamp f to 19 bits, which changes no xt = sat(sb + f, 18)
+  // because sb stays within 18 bits.
   assign dm_ig_floor = dm_p_s2 >>> (dm_ig_right_amt_s2 - 1'b1);
   assign dm_ig_left = {{BZ_LAMBDA_W{dm_p_s2[DM_PROD_W-1]}}, dm_p_s2} <<< dm_ig_left_amt_s2;
   assign dm_ig_left_fits = (&dm_ig_left[DM_PROD_W+BZ_LAMBDA_W-1:BZ_LAMBDA_W-1]) ||
@@ -225,16 +245,21 @@ module bz_demap_dim (
       {dm_p_s2[DM_PROD_W-1], {(BZ_LAMBDA_W - 1) {~dm_p_s2[DM_PROD_W-1]}}} :
       dm_ig_left[BZ_LAMBDA_W-1:0];
 
-  assign dm_xt_sum = {{(XT_SUM_W - BZ_MANT_W - 1) {dim_sb_s3[BZ_MANT_W-1]}}, dim_sb_s3, 1'b0} +
-      {dm_floor_s3[FLOOR_W-1], dm_floor_s3} + 1'b1;
-  assign dm_xt_half = dm_xt_sum[XT_SUM_W-1:1];
+  assign dm_f_sum  = {dm_floor_s3[FLOOR_W-1], dm_floor_s3} + 1'b1;
+  assign dm_f_full = dm_f_sum[FLOOR_W:1];
+
+  always @(posedge clk) begin
+    if (dim_en && !dim_hold_s1) begin
+      dm_y_s1 <= dim_y_s0;
+    end
+    if (dim_en || dim_hold_s1) begin
+      dm_igm_s1 <= dim_ig_s0[BZ_FM_W-1:0];
+      dm_ige_s1 <= dim_ig_s0[BZ_F_W-1:BZ_FM_W];
+    end
+  end
 
   always @(posedge clk) begin
     if (dim_en) begin
-      dm_y_s1 <= dim_y_s0;
-      dm_igm_s1 <= dim_ig_s0[BZ_FM_W-1:0];
-      dm_ige_s1 <= dim_ig_s0[BZ_F_W-1:BZ_FM_W];
-
       dm_p_s2 <= dm_y_s1 * $signed({1'b0, dm_igm_s1});
       dm_ig_right_s2 <= (dm_ig_shift > 0);
       dm_ig_right_amt_s2 <= dm_ig_right_amt;
@@ -249,12 +274,17 @@ module bz_demap_dim (
         };
       end
 
-      dm_xt_s4   <= sat_xt(dm_xt_half);
-      dm_sqes_s4 <= dm_sqes;
+      dm_f_s4 <= sat_f(dm_f_full);
+      dm_sb_s4 <= dim_sb_s3;
+      dm_sqes_f_s4 <= dm_sqes;
+      dm_sqes_sb_s4 <= dm_sqes;
     end
   end
 
-  // Stages 5 and 6: yg = sat(rnd(xt * SQES, 16), 18), SQES selected in stage 4
+  // Stages 5 and 6: yg = sat(rnd(xt * SQES, 16), 18), SQES selected in stage 4.
+  // sb comes a stage after the product with IG, too late to form xt before
+  // this product, so we multiply sb and f apart and add the products. Where
+  // sb + f saturates, yg is the fixed value of the saturated xt.
   always @(*) begin
     case (dm_mod_q[3])
       BZ_MOD_QPSK: dm_sqes = DM_SQES_QPSK;
@@ -264,14 +294,33 @@ module bz_demap_dim (
     endcase
   end
 
-  assign dm_yg_sum = dm_pyg_s5 + 36'sd32768;
+  always @(*) begin
+    case (dm_mod_q[5])
+      BZ_MOD_QPSK: {dm_yg_hi, dm_yg_lo} = {DM_YG_HI_QPSK, DM_YG_LO_QPSK};
+      BZ_MOD_16Q:  {dm_yg_hi, dm_yg_lo} = {DM_YG_HI_16Q, DM_YG_LO_16Q};
+      BZ_MOD_64Q:  {dm_yg_hi, dm_yg_lo} = {DM_YG_HI_64Q, DM_YG_LO_64Q};
+      default:     {dm_yg_hi, dm_yg_lo} = {DM_YG_HI_256Q, DM_YG_LO_256Q};
+    endcase
+  end
+
+  // The products' sum is read only where xt did not saturate, and then fits
+  assign dm_yg_sum = dm_pf_s5 + dm_psb_s5 + 36'sd32768;
   assign dm_yg_rnd = dm_yg_sum[DM_PROD_W-1:16];
 
   always @(posedge clk) begin
     if (dim_en) begin
-      dm_pyg_s5 <= dm_xt_s4 * $signed({1'b0, dm_sqes_s4});
+      dm_pf_s5 <= dm_f_s4 * $signed({1'b0, dm_sqes_f_s4});
+      dm_psb_s5 <= dm_sb_s4 * $signed({1'b0, dm_sqes_sb_s4});
+      dm_xt_hi_s5 <= (dm_xt_sum > XT_MAX);
+      dm_xt_lo_s5 <= (dm_xt_sum < XT_MIN);
 
-      dm_yg_s6  <= sat18(dm_yg_rnd);
+      if (dm_xt_hi_s5) begin
+        dm_yg_s6 <= dm_yg_hi;
+      end else if (dm_xt_lo_s5) begin
+        dm_yg_s6 <= dm_yg_lo;
+      end else begin
+        dm_yg_s6 <= sat18(dm_yg_rnd);
+      end
       dm_bm_s6  <= dim_b_s5[BZ_FM_W-1:0];
       dm_bt_s6  <= dim_b_s5[BZ_FM_W-1:0];
       dm_be_s6  <= dim_b_s5[BZ_F_W-1:BZ_FM_W];
@@ -560,13 +609,13 @@ module bz_demap_dim (
   assign dim_dft_s20  = dm_dft_s20;
 
   // Helpers
-  function [BZ_MANT_W-1:0] sat_xt;
-    input signed [XT_SUM_W-2:0] value;
+  function [F_W-1:0] sat_f;
+    input signed [FLOOR_W-1:0] value;
     begin
-      if ((&value[XT_SUM_W-2:BZ_MANT_W-1]) || (~|value[XT_SUM_W-2:BZ_MANT_W-1])) begin
-        sat_xt = value[BZ_MANT_W-1:0];
+      if ((&value[FLOOR_W-1:F_W-1]) || (~|value[FLOOR_W-1:F_W-1])) begin
+        sat_f = value[F_W-1:0];
       end else begin
-        sat_xt = value[XT_SUM_W-2] ? {1'b1, {(BZ_MANT_W - 1) {1'b0}}} : {1'b0, {(BZ_MANT_W - 1) {1'b1}}};
+        sat_f = value[FLOOR_W-1] ? {1'b1, {(F_W - 1) {1'b0}}} : {1'b0, {(F_W - 1) {1'b1}}};
       end
     end
   endfunction
