@@ -296,9 +296,10 @@ xf_i_first, xf_i_last         1, 1   first and last cycle of the frame
 
 Demapper output to the DFT, same layout, non-final passes only. The DFT never
 refuses a sample. Every sample reaches the DFT a fixed number of demapper
-pipeline cycles after the IDFT handed it over, and the IDFT stops whenever
-that pipeline stops, so two samples reach the DFT at least as many cycles
-apart as the IDFT's enabled cycles between them.
+pipeline cycles after the IDFT handed it over, and a first sample that waits
+for its scalars (see Demapper and sequencer) counts from the end of its wait.
+The IDFT stops whenever that pipeline stops, so two samples reach the DFT at
+least as many cycles apart as the IDFT's enabled cycles between them.
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning
@@ -380,15 +381,24 @@ seq_ctx_mask                  4x8       user mask
 seq_ctx_tag, seq_ctx_blk      4x4, 4x4  slot tag and block index
 ============================= ========= ==========================================
 
-The demapper holds the first sample of a frame until ``seq_ctx_rdy`` of its
-handle is high.
+The demapper drives ``dm_i_ready`` from registers, so it takes the first
+sample of a frame before it can see whether the scalars of the frame's handle
+are ready. If ``seq_ctx_rdy`` of the handle is low in the cycle the first
+sample is taken, ``dm_i_ready`` is low from the next cycle on and rises in the
+cycle after ``seq_ctx_rdy`` is high, while the sample waits in the demapper's
+first stage. For example, a first sample taken in cycle 10 whose scalars
+become ready in cycle 14 leaves the first stage after cycle 15, and the second
+sample can be taken in cycle 15. The frame thus reaches the DFT in the same
+cycles as if the first sample had been taken in cycle 14.
 
 sbar buffers have two banks of four-sample words. Bank ``b`` word ``n`` holds
-users ``b, b+2, b+4, b+6`` at time ``n``. The demapper reads bank 0 when it
-takes the sample with ``c = 0`` and bank 1 in the next cycle, and writes a bank
-back only in a cycle in which that bank is not read. A read and a write in the
-same cycle therefore always go to different banks, whatever their handles. The
-sequencer relies on this when two blocks share a physical bank (below).
+users ``b, b+2, b+4, b+6`` at time ``n``. The demapper reads bank 0 in the
+cycle after it takes the sample with ``c = 0`` (for a first sample that waits,
+the cycle after ``seq_ctx_rdy`` of its handle is high) and bank 1 in the cycle
+after that. It writes a bank back only in a cycle in which that bank is not
+read. A read and a write in the same cycle therefore always go to different
+banks, whatever their handles. The sequencer relies on this when two blocks
+share a physical bank (below).
 
 ============================= ====== ==============================================
 Signal                        Width  Meaning

@@ -410,7 +410,7 @@ Point                          Not exercised
                                queue is full
 ``bz_seq.v:598``               a DFT write for a block in the cycle that its
                                reading pass issues its last subcarrier
-``bz_demap_dim.v:296``         an active user whose B mantissa is zero
+``bz_demap_dim.v:351``         an active user whose B mantissa is zero
 ``bz_sol_func.vh:21``          the upper clamp of the 17-bit squared-magnitude
                                sum
 ``bz_comb.v:267``              the lateness timer held at 0xFFFF
