@@ -140,8 +140,11 @@ ERR_ANT grows by 1 and the expected position is unchanged.
 
 The ingress has an input buffer of 16 beats. From edge R of the reset on,
 ``s_ant_tready`` is high within a packet while that buffer has room. The first beat of a
-packet is held (TREADY low) until the slot at the ingress cursor has its
-channel loaded, or is erased, and a z buffer is free. TREADY is also low while
+packet is taken only while the slot at the ingress cursor has its channel
+loaded, or is erased, and a z buffer is free. The cursor stays on a slot until
+the slot's last block has left the buffer, so the first block of the next slot
+can start while that slot's channel still loads. Its beats then wait in the
+buffer, at most 16 of them, until the channel has loaded. TREADY is also low while
 the ingress waits for the descriptor of the next slot, so after reset no beat
 is taken before the first descriptor is pushed and its channel has loaded.
 Note that the first cycle of such a wait can still accept one beat of a packet
