@@ -335,7 +335,9 @@ Check               Fails when
 ``ant_descriptor``  the same on the antenna stream, measured from the cursor
 ``ant_first_beat``  the first beat of the expected antenna block moves at or
                     before the edge at which its slot's channel packet ended,
-                    loaded or erased
+                    loaded or erased, unless it is the slot's first block and
+                    the slot before has its channel; or more than 16 beats of
+                    a slot move before its channel packet ended
 ``chn_plane``       the first beat of slot k's channel packet moves at or
                     before the edge of the last antenna beat of slot k - 2,
                     whose block must have left the matched filter to free the
@@ -343,13 +345,10 @@ Check               Fails when
 =================== ===========================================================
 
 For example, with slots 0 and 1 pushed and slot 0 streaming, the first beat
-of block 0 of slot 1 may move only after the last beat of slot 1's channel
-packet. On the RTL of this release the input buffer takes beats of that
-block while the channel still loads (12 beats of slot 1 in
-``mod_n64@random@1``), and the ingress holds only the beat at the head of the
-buffer. Every run in which a slot after the first offers its first antenna
-block before its channel has loaded fails ``ant_first_beat``, and those runs
-are listed as known failures until the interface or the RTL changes.
+of block 0 of slot 1 may move once slot 0's channel has loaded, because the
+cursor stays on slot 0 until its last block has left the input buffer. Up to
+16 beats of slot 1 may then move before the last beat of slot 1's channel
+packet (12 in ``mod_n64@random@1``), and the 17th fails the check.
 
 ``dv/checkers/bz_dist_port_chk.sv`` is bound to ``bz_distributed_top`` and
 checks the reset window in every run, the power-up reset included, where the

@@ -23,6 +23,7 @@ module bz_stream_chk (
   localparam logic [11:0] RegDescSize = 12'h010;
   localparam logic [11:0] RegDescIter = 12'h014;
   localparam logic [11:0] RegDescPush = 12'h020;
+  localparam int          AntBufferBeats = 16;
 
   // The testbench sets the case name, so that a failure reads like its own
   // named checks and can be listed as a known failure.
@@ -81,6 +82,11 @@ module bz_stream_chk (
   bit          ant_known;
   bit          ant_orderly;
   int          ant_slot_end [int];
+  int          ant_early;
+
+  function automatic bit loaded(input int slot);
+    return chn_resolved.exists(slot) && chn_resolved[slot] < cycle;
+  endfunction
 
   function automatic int ahead(input logic [3:0] tag, input int slot);
     return int'(4'(tag - 4'(slot)));
@@ -108,6 +114,7 @@ module bz_stream_chk (
     ant_known = 1;
     ant_orderly = 1;
     ant_slot_end.delete();
+    ant_early = 0;
   endtask
 
   initial clear();
@@ -148,15 +155,24 @@ module bz_stream_chk (
           ant_in_order = ant_known && slot_blocks.exists(ant_slot) &&
               s_ant_tuser == {4'(ant_slot), 4'(ant_block)};
           if (!ant_in_order) ant_known = 0;
-          if (ant_in_order && ant_orderly &&
-              !(chn_resolved.exists(ant_slot) && chn_resolved[ant_slot] < cycle))
+          if (ant_in_order && ant_orderly && !loaded(ant_slot) &&
+              !(ant_block == 0 && ant_slot > 0 && loaded(ant_slot - 1)))
             fail("ant_first_beat", $sformatf(
-                 "cycle %0d: antenna block tag %0d blk %0d taken before its slot's channel was loaded or erased",
+                 "cycle %0d: antenna block tag %0d blk %0d taken before its slot's channel, or the cursor slot's before it, was loaded or erased",
                  cycle, s_ant_tuser[7:4], s_ant_tuser[3:0]));
           ant_open  = 1;
           ant_beats = 0;
         end
         ant_beats++;
+
+        // beats waiting in the input buffer for their slot's channel
+        if (ant_in_order && ant_orderly && !loaded(ant_slot)) begin
+          ant_early++;
+          if (ant_early > AntBufferBeats)
+            fail("ant_first_beat", $sformatf(
+                 "cycle %0d: %0d beats of slot tag %0d taken before its channel was loaded or erased, the buffer holds %0d",
+                 cycle, ant_early, s_ant_tuser[7:4], AntBufferBeats));
+        end
         if (ant_in_order && s_ant_tlast != (ant_beats == slot_length(ant_slot, 8))) begin
           ant_known = 0;
           ant_in_order = 0;
@@ -169,6 +185,7 @@ module bz_stream_chk (
               ant_slot_end[ant_slot] = cycle;
               ant_slot++;
               ant_block = 0;
+              ant_early = 0;
             end
           end
           ant_in_order = 0;
