@@ -103,14 +103,25 @@ module bz_ce_in_fv (
   logic past_ok = 1'b0;
   logic past_offer;
   logic [CE_REC_W-1:0] past_rec;
+  logic past_head;
+  logic [CE_REC_W-1:0] past_head_rec;
 
   always_ff @(posedge clk) begin
     past_ok <= rst_n;
     past_offer <= in_tok_valid && !idft_tok_ready;
     past_rec <= in_tok_rec;
+    past_head <= ctrl_desc_valid && !in_desc_pop;
+    past_head_rec <= ctrl_desc_rec;
   end
 
   wire stepped = past_ok && rst_n;
+
+  // Queue rule: the head stays, with its record, until the ingress pops it
+  always_comb begin
+    if (stepped && past_head) begin
+      assume (ctrl_desc_valid && ctrl_desc_rec == past_head_rec);
+    end
+  end
 
   wire [4:0] done_bits = {dut.in_done_q, dut.in_done_s5};
   wire one_done = done_bits != 0 && (done_bits & (done_bits - 1'b1)) == 0;
@@ -120,6 +131,7 @@ module bz_ce_in_fv (
   always_comb begin
     if (rst_n) begin
       h_owner: assert (dut.in_ram_idft_q == idft_q);
+      h_head: assert (dut.in_desc_valid_q == (stepped && past_head));
       h_done_valid: assert ((dut.in_done_q & ~dut.in_valid_q) == '0 &&
           (!dut.in_done_s5 || dut.in_valid_s5));
       h_wait: assert (dut.in_tok_wait_q == (dut.in_done_q != '0 || dut.in_done_s5));

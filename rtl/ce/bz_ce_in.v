@@ -86,6 +86,7 @@ module bz_ce_in (
   reg [CE_REC_W-1:0] in_slot_rec_q;
   reg [CE_TAG_W-1:0] in_skip_tag_q;
   reg in_err_q;
+  reg in_desc_valid_q;
 
   // Decisions of the cycle
   reg in_pop;
@@ -223,7 +224,7 @@ module bz_ce_in (
         if (in_buf_valid) begin
           if (in_pkt_bad_blk || in_pkt_behind) begin
             // Between slots a discard also waits for the next descriptor
-            if (in_blk_q || (ctrl_desc_valid && in_tok_free)) begin
+            if (in_blk_q || (in_desc_valid_q && in_tok_free)) begin
               in_state_d   = IN_DROP;
               in_err_event = 1'b1;
             end
@@ -231,14 +232,14 @@ module bz_ce_in (
             in_state_d   = IN_SKIP;
             in_err_event = 1'b1;
           end else if (!in_blk_q && !in_pkt_b) begin
-            if (ctrl_desc_valid && in_tok_free && in_ram_free) begin
+            if (in_desc_valid_q && in_tok_free && in_ram_free) begin
               in_state_d = IN_DATA;
               in_pop = 1'b1;
               in_take_a = 1'b1;
             end
           end else if (!in_blk_q) begin
             // B without its A
-            if (ctrl_desc_valid && in_tok_free) begin
+            if (in_desc_valid_q && in_tok_free) begin
               in_state_d = IN_DROP;
               in_pop = 1'b1;
               in_erase_head = 1'b1;
@@ -269,7 +270,7 @@ module bz_ce_in (
             in_erase_slot = 1'b1;
             in_slot_end   = 1'b1;
           end
-        end else if (ctrl_desc_valid && in_tok_free) begin
+        end else if (in_desc_valid_q && in_tok_free) begin
           in_pop = 1'b1;
           in_erase_head = 1'b1;
           in_slot_end = 1'b1;
@@ -302,6 +303,18 @@ module bz_ce_in (
   end
 
   assign in_desc_pop = in_pop;
+
+  // The framer sees the queue head through a flop, so that no path runs from
+  // ctrl_desc_valid to in_desc_pop. The head changes only at a pop, so
+  // ctrl_desc_rec still holds the head that the flop saw, and the flop stays
+  // low for the cycle after a pop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_desc_valid_q <= 1'b0;
+    end else begin
+      in_desc_valid_q <= ctrl_desc_valid && !in_pop;
+    end
+  end
 
   // Framer state
   always @(posedge clk or negedge rst_n) begin
