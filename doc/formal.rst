@@ -317,7 +317,8 @@ holds the RAMs
 Every token is within the field limits           bz_ce_in@prove       ``a_n_tok_range``
 The offered token is held until taken            bz_ce_in@prove       ``a_tok_hold``
 A slot is taken only while the IDFT and the      bz_ce_idft@prove     ``a_tap_one_owner``, ``a_take_room``
-tap RAM are free and the status FIFO has room
+tap RAM are free and the status FIFO had room
+in the cycle before
 Taps are written, pilots read and released only  bz_ce_idft@prove     ``a_tap_write_in_phase``,
 by the owner                                                          ``a_pil_read_owned``, ``a_pil_release_count``
 The token is offered only while the tap RAM is   bz_ce_idft@prove     ``a_i_offer_owned``

@@ -132,7 +132,7 @@ module bz_ce_idft_chk (
       idft_tok_valid |-> noise_level_valid && in_phase);
 
   a_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> ctrl_stat_room);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> $past(ctrl_stat_room));
 
   a_token_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,6 +1,6 @@
-# Estimator IDFT phase: tap RAM and pilot RAM ownership, status room at the
-# start and the held token, and with the noise unit beside it (status task)
-# no status push into a full FIFO. Full proofs by k-induction (depth 4), with
+# Estimator IDFT phase: tap RAM and pilot RAM ownership, status room in the
+# cycle before the start and the held token, and with the noise unit beside it
+# (status task) no status push into a full FIFO. Full proofs by k-induction (depth 4), with
 # the transform lanes reduced to their framing.
 
 [tasks]

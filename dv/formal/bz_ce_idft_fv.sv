@@ -1,7 +1,7 @@
 // Formal harness of the estimator IDFT phase: tap RAM and pilot RAM ownership,
-// the status FIFO room at the start and a held token. With CE_FV_NOISE the
-// noise unit runs beside it and a status FIFO level is kept, to show that no
-// status push ever finds the FIFO full.
+// the status FIFO room in the cycle before the start and a held token. With
+// CE_FV_NOISE the noise unit runs beside it and a status FIFO level is kept, to
+// show that no status push ever finds the FIFO full.
 module bz_ce_idft_fv (
     input logic clk,
     input logic rst_n,
@@ -160,9 +160,11 @@ module bz_ce_idft_fv (
   logic [CE_REC_W-1:0] past_in_rec;
   logic past_out_offer;
   logic [CE_REC_W-1:0] past_out_rec;
+  logic past_room;
 
   always_ff @(posedge clk) begin
     past_ok <= rst_n;
+    past_room <= ctrl_stat_room;
     past_in_offer <= in_tok_valid && !idft_tok_ready;
     past_in_rec <= in_tok_rec;
     past_out_offer <= idft_tok_valid && !dft_tok_ready;
@@ -229,6 +231,7 @@ module bz_ce_idft_fv (
       h_tap_owned: assert (dut.idft_tap_owned_q == (phase_q || tap_at_dft_q));
       h_one_holder: assert (!(phase_q && tap_at_dft_q));
       h_phase: assert (phase_q == (state != ST_IDLE));
+      h_room: assert (dut.idft_stat_room_q == (stepped && past_room));
       h_state: assert (state <= 3'd4);
       h_pil: assert (pil_q == (running && ghost_q <= slot_len + 13'd1));
       if (!running) begin
@@ -322,7 +325,7 @@ module bz_ce_idft_fv (
   always_comb begin
     if (rst_n) begin
       a_i_take_free: assert (!take || (!phase_q && !tap_at_dft_q));
-      a_i_take_room: assert (!take || ctrl_stat_room);
+      a_i_take_room: assert (!take || (stepped && past_room));
       a_i_tap_write: assert (!idft_tap_wr_en || (phase_q && !tap_at_dft_q));
       a_i_pil_read: assert (!idft_pil_rd_en || pil_q);
       a_i_pil_release: assert (!idft_pil_release || pil_q);

@@ -137,6 +137,7 @@ module bz_ce_idft (
   reg [CE_L_W-1:0] idft_len_q;
   reg [CE_L_W:0] idft_noise_end_q;
   reg idft_last_s6;
+  reg idft_stat_room_q;
 
   wire idft_take = in_tok_valid && idft_tok_ready;
   wire idft_take_erased = idft_take && in_tok_rec[CE_REC_ERASED_BIT];
@@ -146,7 +147,11 @@ module bz_ce_idft (
   wire [CE_L_W-1:0] idft_in_len = in_tok_rec[CE_REC_L_LSB+:CE_L_W];
   wire [CE_M_W-1:0] idft_in_m = in_tok_rec[CE_REC_M_LSB+:CE_M_W];
 
-  assign idft_tok_ready = (idft_state_q == ST_IDLE) && !idft_tap_owned_q && ctrl_stat_room;
+  // The status FIFO's room comes from a flop, so that no path runs from
+  // ctrl_stat_room to idft_tok_ready. The room seen is a cycle old, which is
+  // safe: the slot before pushes its entry two cycles before the phase is
+  // idle again, and a pop only adds room.
+  assign idft_tok_ready = (idft_state_q == ST_IDLE) && !idft_tap_owned_q && idft_stat_room_q;
   assign idft_tok_valid = (idft_state_q == ST_OFFER);
   assign idft_tok_rec   = idft_rec_q;
   assign idft_noise_rec = idft_rec_q;
@@ -157,8 +162,10 @@ module bz_ce_idft (
       idft_tap_owned_q <= 1'b0;
       idft_noise_start <= 1'b0;
       idft_ncode_q <= CE_N64;
+      idft_stat_room_q <= 1'b0;
     end else begin
       idft_noise_start <= idft_take;
+      idft_stat_room_q <= ctrl_stat_room;
 
       if (idft_take) begin
         idft_tap_owned_q <= 1'b1;
