@@ -23,6 +23,10 @@ module bz_ce_fft (
   localparam integer W = CE_XF_W;
   localparam integer NPOST = CE_NWIN;
 
+  // Delay lines of 16 words and more are register files. In flops nearly
+  // every bit of them needed a hold buffer of its own.
+  localparam integer RAM_LOG2_MIN = 4;
+
   input wire clk;
   input wire rst_n;
   input wire [1:0] fft_ncode;
@@ -73,8 +77,8 @@ module bz_ce_fft (
       localparam integer DMAX_LOG2_1 = (INVERSE != 0) ? S1 : CE_LOG2NMAX - 1 - S1;
       localparam integer ROT_0 = (INVERSE != 0) ? CE_FFT_ROT_DIFF_PJ : CE_FFT_ROT_NONE;
       localparam integer ROT_1 = (INVERSE != 0) ? CE_FFT_ROT_NONE : CE_FFT_ROT_IN_MJ;
-      localparam integer RAM_0 = (DMAX_LOG2_0 >= CE_LOG2NMAX - 2) ? 1 : 0;
-      localparam integer RAM_1 = (DMAX_LOG2_1 >= CE_LOG2NMAX - 2) ? 1 : 0;
+      localparam integer RAM_0 = (DMAX_LOG2_0 >= RAM_LOG2_MIN) ? 1 : 0;
+      localparam integer RAM_1 = (DMAX_LOG2_1 >= RAM_LOG2_MIN) ? 1 : 0;
 
       localparam integer D_SHIFT_0 = (INVERSE != 0) ? CE_LOG2NMAX - S0 : 1 + S0;
       localparam integer D_SHIFT_1 = (INVERSE != 0) ? CE_LOG2NMAX - S1 : 1 + S1;

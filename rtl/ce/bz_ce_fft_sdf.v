@@ -24,9 +24,8 @@ module bz_ce_fft_sdf (
   localparam integer WORD_W = 2 * OUT_W;
   localparam integer DMAX = 1 << DMAX_LOG2;
 
-  // The RAM wrapper builds up to 4096 bits from flops. A 64-word line asks
-  // for 128 words so that it lands in one register file macro, which takes
-  // about a third of the area of its flops.
+  // The RAM wrapper builds up to 4096 bits from flops. Lines of 16 to 64
+  // words ask for 128 words so that each lands in one register file macro.
   localparam integer RAM_AW = (DMAX_LOG2 < 7) ? 7 : DMAX_LOG2;
   localparam integer POS_W = CE_LOG2NMAX + 1;
   localparam integer LOG2D_W = 3;

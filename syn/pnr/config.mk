@@ -50,10 +50,12 @@ export MACRO_PLACE_HALO ?= 2 2
 # routed parasitics: repaired to 10 ps, the solver front end routed at -1 ps.
 # The estimator's IDFT phase (4.5 ps) and the address of its output RAM
 # macros (4.4 ps, against their 50 ps hold time) routed short of hold at BC
-# with the common margin, so both are repaired with a larger one. Hold repair
-# keeps the flow's cap on buffers, because port paths no longer need hundreds
-# of picoseconds of buffers once the ports are timed against the unit's tree.
-ifeq ($(BZ_UNIT),bz_ce_idft)
+# with the common margin, so both are repaired with a larger one. The DFT
+# phase takes it as well, because its delay lines write register files with
+# the same 50 ps hold time on their pins. Hold repair keeps the flow's cap on
+# buffers, because port paths no longer need hundreds of picoseconds of
+# buffers once the ports are timed against the unit's tree.
+ifneq ($(filter bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
 export HOLD_SLACK_MARGIN ?= 45
 endif
 ifeq ($(BZ_UNIT),bz_ce_out)
@@ -71,11 +73,19 @@ export SETUP_SLACK_MARGIN ?= 0
 # normalize path needs a hold buffer (18,494 of its 18,571), more than the
 # flow's cap of 20 % of the cells, and the first layout stopped there and
 # routed 0.3 ps short. Its repair after the tree, and that of the channel
-# unit, which holds the same path, may add twice as many. The estimator's
-# IDFT and DFT units reached the same cap with their transform delay lines
-# (48,953 and 51,766 buffers) and routed 26 and 6 ps short of hold at BC.
-ifneq ($(filter bz_chan bz_chan_dnorm bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
+# unit, which holds the same path, may add twice as many.
+ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
+endif
+
+# The estimator's IDFT and DFT units reached the flow's cap with the flops of
+# their eight transform lanes (48,953 and 51,766 hold buffers). The lanes'
+# delay lines of 16 words and more are register files, but the shorter lines
+# and the pipeline are still flops that nearly all need a buffer, and the
+# larger hold margin of both units adds to that, so their repair may add up to
+# 60 % of the cells.
+ifneq ($(filter bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
+export BZ_HOLD_BUFFER_PERCENT = 60
 endif
 
 # The port clock takes the unit's own tree once it is built, so the repair
