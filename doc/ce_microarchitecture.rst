@@ -93,7 +93,10 @@ Units
 ``bz_ce_ctrl`` holds the APB registers, the 4-deep descriptor FIFO and the
 4-deep status FIFO, the counters and the interrupt. The head of the
 descriptor FIFO is offered to the ingress, which pops it when the slot's first
-packet starts or when it erases the slot as skipped.
+packet starts or when it erases the slot as skipped. The ingress sees the
+head's valid, and the IDFT phase the status FIFO's room, through a flop of its
+own, so that no path runs through either unit from port to port. Both
+therefore act one cycle after the control unit shows a new head or new room.
 
 The APB response leaves from flops loaded at the end of the setup phase and
 cleared in every other cycle, so ``prdata`` and ``pslverr`` are zero outside
