@@ -21,14 +21,17 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
 # The solver parts pass wide buses through their ports (21,000 pins on a
-# column), so their dies are sized by the pin count, about ten pins a micron
-# of edge.
-ifneq ($(filter bz_sol_col bz_sol_col7,$(BZ_UNIT)),)
+# column, 4,900 on sol_io), so their dies are sized by the pin count, about
+# ten pins a micron of edge.
+ifneq ($(filter bz_sol_col%,$(BZ_UNIT)),)
 export DIE_AREA = 0 0 560 560
 export CORE_AREA = 5 5 555 555
 else ifeq ($(BZ_UNIT),bz_sol_front)
 export DIE_AREA = 0 0 300 300
 export CORE_AREA = 5 5 295 295
+else ifeq ($(BZ_UNIT),bz_sol_io)
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 5 5 125 125
 else ifneq ($(filter bz_seq bz_xform bz_xf_idft bz_xf_dft,$(BZ_UNIT)),)
 # The register files have their 210 pins on one edge, on M4 at three tracks'
 # pitch. With a 2 um halo the placer packed them two microns apart and the

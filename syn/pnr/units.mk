@@ -1,20 +1,24 @@
 # Units laid out one at a time from syn/pnr/config.mk. A unit is named after
 # its top module without the bz_ prefix. The solver (about 720,000 cells) is
-# laid out by its parts, the front end, the first and the last LDL column
-# (COL = 0 and COL = 7) and the back end, because the flow does not finish it
-# whole on this machine. The two columns hold different logic, since a column
-# scales the part of L below its pivot and sums the gamma terms of the columns
-# before it (scripts/budget_check.py lists which layout times which column).
-# Column 7 is laid out in a wrapper (syn/pnr/parts) that sets COL.
+# laid out by its parts, because the flow does not finish it whole on this
+# machine: the front end, each LDL column, the back end, and the input stage,
+# delay lines and output stage around them (sol_io). The columns hold
+# different logic, since a column scales the part of L below its pivot and
+# sums the gamma terms of the columns before it, so every column has its own
+# layout. Column 0 is sol_col, and columns 1 to 7 are laid out in wrappers
+# (syn/pnr/parts) that set COL.
 # The transform engine is laid out whole, with its input buffer and output
 # registers. Its IDFT and DFT pipelines can also be laid out on their own,
 # each in a wrapper (syn/pnr/parts) that ties the ports as bz_xform does. The
 # distributed build instantiates the normalize path on its own, with one more
 # accumulator bit (chan_dnorm).
 
-PNR_UNITS ?= ctrl chan mf seq sol_front sol_col sol_col7 sol_back xform demap comb chan_dnorm \
+PNR_UNITS ?= ctrl chan mf seq sol_front $(SOL_COL_PNR_UNITS) sol_back sol_io xform demap comb chan_dnorm \
 	$(CE_PNR_UNITS) $(PC_PNR_UNITS)
 PNR_PARTS := solver xf_idft xf_dft
+
+# The solver's columns, 0 to 7
+SOL_COL_PNR_UNITS := sol_col sol_col1 sol_col2 sol_col3 sol_col4 sol_col5 sol_col6 sol_col7
 
 # The channel estimator's units, named ce_UNIT after bz_ce_UNIT, read the
 # estimator's own source list
@@ -25,10 +29,17 @@ CE_PNR_UNITS := ce_ctrl ce_in ce_idft ce_noise ce_dft ce_out
 PC_PNR_UNITS := pc_ctrl pc_load pc_inv pc_pow pc_sym pc_ant
 
 # Folder of each unit's sources, where it differs from the name
-pnr_dir_sol_col := solver
-pnr_dir_sol_col7 := solver
 pnr_dir_sol_front := solver
+pnr_dir_sol_col := solver
+pnr_dir_sol_col1 := solver
+pnr_dir_sol_col2 := solver
+pnr_dir_sol_col3 := solver
+pnr_dir_sol_col4 := solver
+pnr_dir_sol_col5 := solver
+pnr_dir_sol_col6 := solver
+pnr_dir_sol_col7 := solver
 pnr_dir_sol_back := solver
+pnr_dir_sol_io := solver
 pnr_dir_xf_idft := xform
 pnr_dir_xf_dft := xform
 pnr_dir_chan_dnorm := chan
