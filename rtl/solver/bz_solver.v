@@ -5,7 +5,9 @@
 // stage 8, each LDL column takes 14 stages and the back substitution 22, and
 // the outputs are registered once more: BZ_SOL_LAT cycles, with no stall.
 // The solve runs on the equilibrated matrix, and the output register scales
-// each correction back by its own 2^q.
+// each correction back by its own 2^q. The input and output stages and the
+// delay lines beside the parts sit in bz_sol_io, so that this level holds
+// only the instances of parts with a layout of their own.
 module bz_solver (
     clk,
     rst_n,
@@ -30,10 +32,6 @@ module bz_solver (
 );
   `include "bz_defs.vh"
   `include "bz_solver.vh"
-  `include "bz_sol_func.vh"
-
-  localparam integer CTRL_W = BZ_NUSR + BZ_PT_W + 2;
-  localparam integer CTRL_DLY = BZ_SOL_LAT - 2;
 
   input wire clk;
   input wire rst_n;
@@ -46,56 +44,27 @@ module bz_solver (
   input wire seq_sol_first;
   input wire seq_sol_last;
   input wire [BZ_G_W-1:0] chan_g_rd_data;
-  output reg sol_e_valid;
-  output reg [BZ_Z_W-1:0] sol_e_data;
-  output reg [BZ_PT_W-1:0] sol_e_pt;
-  output reg sol_e_first;
-  output reg sol_e_last;
-  output reg sol_t_valid;
+  output wire sol_e_valid;
+  output wire [BZ_Z_W-1:0] sol_e_data;
+  output wire [BZ_PT_W-1:0] sol_e_pt;
+  output wire sol_e_first;
+  output wire sol_e_last;
+  output wire sol_t_valid;
   output wire [BZ_PT_W-1:0] sol_t_pt;
   output wire [BZ_NUSR*BZ_TSUM_W-1:0] sol_t_sum;
-  output reg [BZ_NUSR-1:0] sol_ev_pivot;
+  output wire [BZ_NUSR-1:0] sol_ev_pivot;
 
   genvar j;
-  genvar u;
 
   // Input stage
-  reg sol_valid_s1;
-  reg [BZ_G_W-1:0] sol_g_s1;
-  reg [BZ_Z_W-1:0] sol_z_s1;
-  reg [BZ_Z_W-1:0] sol_xb_s1;
-  reg [BZ_NUSR*BZ_LU_W-1:0] sol_lu_s1;
-  reg [BZ_NUSR-1:0] sol_mask_s1;
-  reg [BZ_PT_W-1:0] sol_pt_s1;
-  reg sol_first_s1;
-  reg sol_last_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sol_valid_s1 <= 1'b0;
-      sol_mask_s1 <= {BZ_NUSR{1'b0}};
-      sol_pt_s1 <= {BZ_PT_W{1'b0}};
-      sol_first_s1 <= 1'b0;
-      sol_last_s1 <= 1'b0;
-    end else begin
-      sol_valid_s1 <= seq_sol_valid;
-      if (seq_sol_valid) begin
-        sol_mask_s1 <= seq_sol_mask;
-        sol_pt_s1 <= seq_sol_pt;
-        sol_first_s1 <= seq_sol_first;
-        sol_last_s1 <= seq_sol_last;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seq_sol_valid) begin
-      sol_g_s1 <= chan_g_rd_data;
-      sol_z_s1 <= seq_sol_z;
-      sol_xb_s1 <= seq_sol_xb;
-      sol_lu_s1 <= seq_sol_lu;
-    end
-  end
+  wire sol_valid_s1;
+  wire [BZ_G_W-1:0] sol_g_s1;
+  wire [BZ_Z_W-1:0] sol_z_s1;
+  wire [BZ_Z_W-1:0] sol_xb_s1;
+  wire [BZ_NUSR*BZ_LU_W-1:0] sol_lu_s1;
+  wire [BZ_NUSR-1:0] sol_mask_s1;
+  wire sol_erase_s1;
+  wire sol_pass1_s1;
 
   // Front end
   wire [BZ_SOL_P_W-1:0] sol_p_bus[0:BZ_NUSR];
@@ -108,17 +77,6 @@ module bz_solver (
   wire [BZ_SOL_DIAG_W-1:0] sol_floor_bus[0:BZ_NUSR];
   wire [BZ_NUSR-1:0] sol_piv_bus[0:BZ_NUSR];
   wire [BZ_NUSR:0] sol_valid_bus;
-  reg [BZ_SOL_FRONT_LAT-2:0] sol_front_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sol_front_valid_q <= {(BZ_SOL_FRONT_LAT - 1) {1'b0}};
-    end else begin
-      sol_front_valid_q <= {sol_front_valid_q[BZ_SOL_FRONT_LAT-3:0], sol_valid_s1};
-    end
-  end
-
-  assign sol_valid_bus[0] = sol_front_valid_q[BZ_SOL_FRONT_LAT-2];
 
   bz_sol_front u_front (
       .clk(clk),
@@ -131,8 +89,8 @@ module bz_solver (
       .fr_xb_s1(sol_xb_s1),
       .fr_lu_s1(sol_lu_s1),
       .fr_mask_s1(sol_mask_s1),
-      .fr_erase_s1(sol_pt_s1[BZ_PT_ERASE_BIT]),
-      .fr_pass1_s1(sol_pt_s1[BZ_PT_PASS1_BIT]),
+      .fr_erase_s1(sol_erase_s1),
+      .fr_pass1_s1(sol_pass1_s1),
       .fr_p_s8(sol_p_bus[0]),
       .fr_x_out(sol_x_bus[0]),
       .fr_lm_s8(sol_lm_bus[0]),
@@ -180,9 +138,6 @@ module bz_solver (
   // Back substitution
   wire [BZ_Z_W-1:0] sol_e_s;
   wire [BZ_NUSR*BZ_T_W-1:0] sol_t_s;
-  wire [BZ_NUSR-1:0] sol_piv_s;
-  reg [BZ_SOL_BACK_LAT-1:0] sol_back_valid_q;
-  wire sol_valid_s;
 
   bz_sol_back u_back (
       .clk(clk),
@@ -195,113 +150,42 @@ module bz_solver (
       .bk_t_out(sol_t_s)
   );
 
-  wire [BZ_SOL_QX_W-1:0] sol_qexp_s;
-
-  bz_sol_hold #(
-      .WIDTH(BZ_SOL_QX_W),
-      .DEPTH(BZ_SOL_BACK_LAT)
-  ) u_qexp_hold (
+  // Input and output stages, and the delay lines around the parts
+  bz_sol_io u_io (
       .clk(clk),
       .rst_n(rst_n),
-      .hold_in_valid(sol_valid_bus[BZ_NUSR]),
-      .hold_in(sol_qexp_bus[BZ_NUSR]),
-      .hold_out(sol_qexp_s)
+      .seq_sol_valid(seq_sol_valid),
+      .seq_sol_z(seq_sol_z),
+      .seq_sol_xb(seq_sol_xb),
+      .seq_sol_lu(seq_sol_lu),
+      .seq_sol_mask(seq_sol_mask),
+      .seq_sol_pt(seq_sol_pt),
+      .seq_sol_first(seq_sol_first),
+      .seq_sol_last(seq_sol_last),
+      .chan_g_rd_data(chan_g_rd_data),
+      .sol_valid_s1(sol_valid_s1),
+      .sol_g_s1(sol_g_s1),
+      .sol_z_s1(sol_z_s1),
+      .sol_xb_s1(sol_xb_s1),
+      .sol_lu_s1(sol_lu_s1),
+      .sol_mask_s1(sol_mask_s1),
+      .sol_erase_s1(sol_erase_s1),
+      .sol_pass1_s1(sol_pass1_s1),
+      .sol_front_valid(sol_valid_bus[0]),
+      .sol_ldl_valid(sol_valid_bus[BZ_NUSR]),
+      .sol_ldl_qexp(sol_qexp_bus[BZ_NUSR]),
+      .sol_ldl_piv(sol_piv_bus[BZ_NUSR]),
+      .sol_e_s(sol_e_s),
+      .sol_t_s(sol_t_s),
+      .sol_e_valid(sol_e_valid),
+      .sol_e_data(sol_e_data),
+      .sol_e_pt(sol_e_pt),
+      .sol_e_first(sol_e_first),
+      .sol_e_last(sol_e_last),
+      .sol_t_valid(sol_t_valid),
+      .sol_t_pt(sol_t_pt),
+      .sol_t_sum(sol_t_sum),
+      .sol_ev_pivot(sol_ev_pivot)
   );
-
-  bz_sol_hold #(
-      .WIDTH(BZ_NUSR),
-      .DEPTH(BZ_SOL_BACK_LAT)
-  ) u_piv_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .hold_in_valid(sol_valid_bus[BZ_NUSR]),
-      .hold_in(sol_piv_bus[BZ_NUSR]),
-      .hold_out(sol_piv_s)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sol_back_valid_q <= {BZ_SOL_BACK_LAT{1'b0}};
-    end else begin
-      sol_back_valid_q <= {sol_back_valid_q[BZ_SOL_BACK_LAT-2:0], sol_valid_bus[BZ_NUSR]};
-    end
-  end
-
-  assign sol_valid_s = sol_back_valid_q[BZ_SOL_BACK_LAT-1];
-
-  // Side band: mask, pass tag, first and last
-  wire [CTRL_W-1:0] sol_ctrl_s;
-  wire [BZ_NUSR-1:0] sol_mask_s = sol_ctrl_s[BZ_NUSR-1:0];
-  wire [BZ_PT_W-1:0] sol_pt_s = sol_ctrl_s[BZ_NUSR+:BZ_PT_W];
-  wire sol_first_s = sol_ctrl_s[CTRL_W-2];
-  wire sol_last_s = sol_ctrl_s[CTRL_W-1];
-  wire sol_erase_s = sol_pt_s[BZ_PT_ERASE_BIT];
-
-  bz_sol_hold #(
-      .WIDTH(CTRL_W),
-      .DEPTH(CTRL_DLY)
-  ) u_ctrl_hold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .hold_in_valid(sol_valid_s1),
-      .hold_in({sol_last_s1, sol_first_s1, sol_pt_s1, sol_mask_s1}),
-      .hold_out(sol_ctrl_s)
-  );
-
-  // Outputs, e = sat(es 2^q, 18)
-  reg [BZ_NUSR*BZ_TSUM_W-1:0] sol_tsum_q;
-  reg [BZ_PT_W-1:0] sol_t_pt_q;
-
-  generate
-    for (u = 0; u < BZ_NUSR; u = u + 1) begin : g_out
-      wire [BZ_SOL_QEXP_W-1:0] qexp = sol_qexp_s[u*BZ_SOL_QEXP_W+:BZ_SOL_QEXP_W];
-      wire [BZ_MANT_W-1:0] es_re = sol_e_s[u*BZ_CPLX_W+:BZ_MANT_W];
-      wire [BZ_MANT_W-1:0] es_im = sol_e_s[u*BZ_CPLX_W+BZ_MANT_W+:BZ_MANT_W];
-      wire [47:0] wide_re = {{(48 - BZ_MANT_W) {es_re[BZ_MANT_W-1]}}, es_re} << qexp;
-      wire [47:0] wide_im = {{(48 - BZ_MANT_W) {es_im[BZ_MANT_W-1]}}, es_im} << qexp;
-      wire keep_t = sol_mask_s[u] && !sol_erase_s;
-      wire [BZ_TSUM_W-1:0] t_ext = keep_t ? {{(BZ_TSUM_W - BZ_T_W) {1'b0}}, sol_t_s[u*BZ_T_W+:BZ_T_W]} :
-          {BZ_TSUM_W{1'b0}};
-      wire [BZ_TSUM_W-1:0] t_base = sol_first_s ? {BZ_TSUM_W{1'b0}} : sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W];
-
-      always @(posedge clk) begin
-        sol_e_data[u*BZ_CPLX_W+:BZ_CPLX_W] <= sol_mask_s[u] ?
-            {sol_sat18(wide_im), sol_sat18(wide_re)} : {BZ_CPLX_W{1'b0}};
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W] <= {BZ_TSUM_W{1'b0}};
-        end else if (sol_valid_s) begin
-          sol_tsum_q[u*BZ_TSUM_W+:BZ_TSUM_W] <= t_base + t_ext;
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sol_e_valid <= 1'b0;
-      sol_e_pt <= {BZ_PT_W{1'b0}};
-      sol_e_first <= 1'b0;
-      sol_e_last <= 1'b0;
-      sol_t_valid <= 1'b0;
-      sol_t_pt_q <= {BZ_PT_W{1'b0}};
-      sol_ev_pivot <= {BZ_NUSR{1'b0}};
-    end else begin
-      sol_e_valid <= sol_valid_s;
-      sol_e_pt <= sol_pt_s;
-      sol_e_first <= sol_valid_s && sol_first_s;
-      sol_e_last <= sol_valid_s && sol_last_s;
-      sol_t_valid <= sol_valid_s && sol_last_s;
-      if (sol_valid_s && sol_last_s) begin
-        sol_t_pt_q <= sol_pt_s;
-      end
-      sol_ev_pivot <= (sol_valid_s && !sol_erase_s) ? (sol_piv_s & sol_mask_s) : {BZ_NUSR{1'b0}};
-    end
-  end
-
-  assign sol_t_pt  = sol_t_pt_q;
-  assign sol_t_sum = sol_tsum_q;
 
 endmodule

@@ -7,4 +7,5 @@ rtl/solver/bz_sol_front.v
 rtl/solver/bz_sol_upd.v
 rtl/solver/bz_sol_col.v
 rtl/solver/bz_sol_back.v
+rtl/solver/bz_sol_io.v
 rtl/solver/bz_solver.v

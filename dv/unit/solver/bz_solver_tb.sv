@@ -138,7 +138,7 @@ module bz_solver_tb;
 
   // t is not a port: take it where the output stage reads it
   always @(posedge clk) begin
-    if (rst_n && dut.sol_valid_s) t_probe.push_back(dut.sol_t_s);
+    if (rst_n && dut.u_io.sol_valid_s) t_probe.push_back(dut.sol_t_s);
   end
 
   // D of column j where its pivot is clamped, and its column of L at the
