@@ -559,7 +559,8 @@ merged.
        column 0 does not, and only column 0 was laid out. The budget check
        passed a connection whose side had no timed path.
      - medium
-     - Column 7 is laid out too, each column's ports are timed from the
-       laid-out columns with the same logic, and a receiving port without a
-       timed path fails the budget check.
-     - ``make pnr-sol_col7`` and ``make budget-check``.
+     - Every column is laid out on its own, each column's ports are timed
+       from its own layout, and a receiving port without a timed path fails
+       the budget check.
+     - ``make pnr-sol_col`` and ``make pnr-sol_col1`` to ``make
+       pnr-sol_col7``, and ``make budget-check``.

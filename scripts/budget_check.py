@@ -35,93 +35,17 @@ UNITS = {
 
 # Modules laid out by their parts, keyed by module or instance name. The rest
 # of such a module (its own registers and small instances) has no layout.
-# The solver's columns are named by their index and timed as below.
+# Every solver column is laid out on its own, column 0 as sol_col and column
+# k as sol_colk, because a column's logic depends on its index.
 SPLIT = {
-    "bz_solver": {"bz_sol_front": "sol_front", "bz_sol_col": "sol_col[]", "bz_sol_back": "sol_back"},
-}
-
-# Solver columns
-# The logic of a column depends on COL (bz_sol_col and bz_sol_upd). Beside
-# what every column has (pivot, reciprocal, valid, the delay lines of the
-# loading values), a column with rows below its pivot (0 to 6) reads uu,
-# scales its column of L, updates the trailing factor and the forward
-# substitution and starts its column of L^-1. A column with columns before
-# it (1 to 7) squares L^-1, forms and sums the gamma terms and carries the
-# earlier columns of L and v. Column 0 holds only the first kind and column 7
-# only the second, so each is laid out (sol_col and sol_col7) and times its
-# own column. A port of columns 1 to 6 is timed by every layout whose column
-# has logic of the same kind at that port, with the longest delay. A port
-# with logic that no layout holds fails.
-COLUMNS = 8
-COLUMN_LAYOUTS = {0: "sol_col", COLUMNS - 1: "sol_col7"}
-COLUMN_PORTS = {
-    "col_valid_in": {"every"},
-    "col_p_in": {"every", "below"},
-    "col_x_in": {"every", "below", "before"},
-    "col_l_in": {"before"},
-    "col_v_in": {"before"},
-    "col_t_in": {"before"},
-    "col_lm_in": {"every"},
-    "col_qexp_in": {"every"},
-    "col_floor_in": {"every"},
-    "col_piv_in": {"every"},
-    "col_valid_out": {"every"},
-    "col_p_out": {"below"},
-    "col_x_out": {"below"},
-    "col_l_out": {"below", "before"},
-    "col_v_out": {"every", "before"},
-    "col_t_out": {"every", "before"},
-    "col_lm_out": {"every"},
-    "col_qexp_out": {"every"},
-    "col_floor_out": {"every"},
-    "col_piv_out": {"every"},
+    "bz_solver": {"bz_sol_front": "sol_front", "bz_sol_col": "sol_col[]", "bz_sol_back": "sol_back",
+                  "bz_sol_io": "sol_io"},
 }
 
 
-def column_kinds(column, port):
-    if port not in COLUMN_PORTS:
-        raise CheckError(f"solver column port {port} has no kind of logic listed")
-    held = {"every"}
-    if column < COLUMNS - 1:
-        held.add("below")
-    if column > 0:
-        held.add("before")
-    return COLUMN_PORTS[port] & held
+def column_unit(index):
+    return "sol_col" if index == 0 else f"sol_col{index}"
 
-
-def column_layouts(column, port):
-    """Layouts that time one port of one column."""
-    if column in COLUMN_LAYOUTS:
-        return [COLUMN_LAYOUTS[column]]
-    kinds = column_kinds(column, port)
-    layouts = [unit for laid, unit in sorted(COLUMN_LAYOUTS.items()) if column_kinds(laid, port) & kinds]
-    covered = set().union(*(column_kinds(laid, port) for laid, unit in COLUMN_LAYOUTS.items() if unit in layouts))
-    if not kinds <= covered:
-        raise CheckError(f"sol_col[{column}].{port}: logic ({', '.join(sorted(kinds - covered))}) "
-                         "that no laid-out column holds")
-    return layouts
-
-
-def column_summary():
-    """Which layout times which column, one line per group of alike columns."""
-    texts = collections.defaultdict(list)
-    for column in range(COLUMNS):
-        groups = collections.defaultdict(list)
-        for port in COLUMN_PORTS:
-            try:
-                groups[" and ".join(column_layouts(column, port))].append(port)
-            except CheckError:
-                groups["no layout"].append(port)
-        if len(groups) == 1:
-            text = f"every port by {next(iter(groups))}"
-        else:
-            text = "; ".join(f"{', '.join(ports)} by {layouts}" for layouts, ports in sorted(groups.items()))
-        texts[text].append(column)
-    lines = []
-    for text, columns in texts.items():
-        which = f"column {columns[0]}" if len(columns) == 1 else f"columns {columns[0]} to {columns[-1]}"
-        lines.append(f"solver {which}: {text}")
-    return lines
 
 # Instances that carry no data between units
 IGNORED = {"bz_rst_sync"}
@@ -292,7 +216,7 @@ def flatten(module, modules, roots, prefix, outer):
                 index = re.search(r"\[(\d+)\]$", instance["name"])
                 if not index:
                     raise CheckError(f"{path}: no column index in the instance name")
-                unit = f"{unit[:-2]}[{index.group(1)}]"
+                unit = column_unit(int(index.group(1)))
         if child in IGNORED:
             continue
         if unit is None and child in SPLIT:
@@ -404,23 +328,11 @@ def main():
         return reports[unit]
 
     def side(unit, port):
-        """Period, port figures and the layouts that gave them."""
-        column = re.fullmatch(r"sol_col\[(\d+)\]", unit)
-        layouts = column_layouts(int(column.group(1)), port) if column else [unit]
-        merged = None
-        period = None
-        for layout in layouts:
-            period, ports = report(layout)
-            if port not in ports:
-                raise CheckError(f"{layout}: port {port} not in its report")
-            entry = ports[port]
-            if merged is None:
-                merged = dict(entry)
-                continue
-            merged["through"] = merged["through"] or entry["through"]
-            if entry["delay"] is not None and (merged["delay"] is None or entry["delay"] > merged["delay"]):
-                merged.update(delay=entry["delay"], latency=entry["latency"], bit=entry["bit"])
-        return period, merged, layouts
+        """Period and port figures of one side."""
+        period, ports = report(unit)
+        if port not in ports:
+            raise CheckError(f"{unit}: port {port} not in its report")
+        return period, ports[port]
 
     for top in args.tops:
         with open(top) as handle:
@@ -441,7 +353,7 @@ def main():
                     row = {"tops": {name}}
                     for role, (unit, _, port, _, _) in (("driver", driver), ("receiver", receiver)):
                         try:
-                            row["period"], row[role], row[role + "_by"] = side(unit, port)
+                            row["period"], row[role] = side(unit, port)
                         except CheckError as error:
                             row["error"] = str(error)
                             break
@@ -460,11 +372,6 @@ def main():
         if "error" in row:
             failures.append(f"{name}: {row['error']}")
             continue
-        timed_by = [f"{unit} by {' and '.join(row[role + '_by'])}"
-                    for unit, role in ((driver_unit, "driver"), (receiver_unit, "receiver"))
-                    if row[role + "_by"] != [unit]]
-        if timed_by:
-            name += f" ({'; '.join(timed_by)})"
         driver, receiver = row["driver"], row["receiver"]
         through = [f"{unit} {side['through']}" for unit, side in ((driver_unit, driver), (receiver_unit, receiver))
                    if side["through"]]
@@ -498,7 +405,7 @@ def main():
     summary = [f"connections timed {checked}, worst wire margin "
                f"{'none' if worst is None else f'{worst:.1f} ps'}, required {args.wire_ps:.0f} ps, "
                f"not timed {len(unchecked)}, failures {len(failures)}"]
-    text = "\n".join(column_summary() + [""] + lines + [""] + [f"FAIL {failure}" for failure in failures]
+    text = "\n".join(lines + [""] + [f"FAIL {failure}" for failure in failures]
                      + [""] + summary) + "\n"
     if args.out:
         with open(args.out, "w") as handle:
