@@ -64,6 +64,11 @@ endif
 ifeq ($(BZ_UNIT),bz_pc_load)
 export HOLD_SLACK_MARGIN ?= 45
 endif
+# The combiner routed 1.9 ps short of hold at BC between the rounding
+# stages of its datapath (dp_half_s3 to dp_rnd_s4) with the common margin
+ifeq ($(BZ_UNIT),bz_comb)
+export HOLD_SLACK_MARGIN ?= 45
+endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
