@@ -104,7 +104,7 @@ module bz_comb (
   input wire [COMB_GBUF_W-1:0] seq_gbuf_release_idx;
   input wire seq_zb_free;
   input wire [COMB_ZBUF_W-1:0] seq_zb_idx;
-  output wire comb_zb_take;
+  output reg comb_zb_take;
   output wire comb_z_wr_en;
   output wire [COMB_ZBUF_W-1:0] comb_z_wr_buf;
   output wire [COMB_K_W-1:0] comb_z_wr_addr;
@@ -346,8 +346,6 @@ module bz_comb (
   wire comb_close_g = comb_close && !comb_al_kind_z_q;
   wire comb_claim_z = comb_start && !comb_start_err && comb_al_kind_z_q && !ctrl_in_erased;
 
-  assign comb_zb_take = comb_claim_z && !comb_spare_valid_q;
-
   always @(*) begin
     for (r = 0; r < BZ_NRU; r = r + 1) begin
       comb_lane_pop[r] = comb_start || comb_beat;
@@ -379,6 +377,7 @@ module bz_comb (
       comb_spare_idx_q <= {COMB_ZBUF_W{1'b0}};
       comb_ev_late <= {BZ_NRU{1'b0}};
       comb_ev_frame <= {BZ_NRU{1'b0}};
+      comb_zb_take <= 1'b0;
     end else begin
       comb_all_hit_q <= comb_al_wait && comb_all_hit;
       comb_ev_late <= ({BZ_NRU{comb_expire}} & ~comb_hit) | comb_gap_late;
@@ -454,6 +453,10 @@ module bz_comb (
       if (comb_al_pay) begin
         comb_gap_q <= comb_gap_next;
       end
+
+      // The take leaves a cycle after the claim. The sequencer holds its offer
+      // until the take arrives, and no claim follows within that cycle.
+      comb_zb_take <= comb_claim_z && !comb_spare_valid_q;
 
       // A block erased after it took its z buffer keeps the buffer for the next one
       if (comb_claim_z) begin
@@ -664,15 +667,17 @@ module bz_comb (
   );
 
   // Handover: a context leaves once its end marker has passed the z write.
-  // The register empties for a cycle after every handover, so the sequencer
-  // sees its own ready update before the next one.
+  // Ready is taken from a flop. Only a handover takes the sequencer's ready
+  // away, and the register empties for a cycle after every handover, so the
+  // ready seen a cycle late is never stale.
   reg [COMB_CTXQ_AW:0] comb_ends_q;
   reg comb_hov_valid_q;
   reg [COMB_CTXQ_W-1:0] comb_hov_q;
+  reg comb_blk_ready_q;
 
   assign comb_hov_load = !comb_hov_valid_q && comb_ctxq_out_valid &&
       (comb_ends_q != {(COMB_CTXQ_AW + 1) {1'b0}});
-  assign comb_blk_valid = comb_hov_valid_q && seq_blk_ready;
+  assign comb_blk_valid = comb_hov_valid_q && comb_blk_ready_q;
   assign comb_blk_ctx = comb_hov_q[BZ_BCTX_W-1:0];
   assign comb_blk_zbuf = comb_hov_q[COMB_CTXQ_W-1-:COMB_ZBUF_W];
 
@@ -680,8 +685,11 @@ module bz_comb (
     if (!rst_n) begin
       comb_ends_q <= {(COMB_CTXQ_AW + 1) {1'b0}};
       comb_hov_valid_q <= 1'b0;
+      comb_blk_ready_q <= 1'b0;
       comb_in_done <= 1'b0;
     end else begin
+      comb_blk_ready_q <= seq_blk_ready;
+
       if (comb_dp_end && !comb_hov_load) begin
         comb_ends_q <= comb_ends_q + 1'b1;
       end else if (comb_hov_load && !comb_dp_end) begin
