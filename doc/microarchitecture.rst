@@ -237,6 +237,14 @@ already gives a saturated mantissa. G sums leave seven cycles after the
 subcarrier's last beat, and the loader reports the slot once the last
 subcarrier has been written.
 
+A z frame of a block that is not erased claims a z buffer as it starts, and
+``comb_zb_take`` follows from a flop one cycle later. The sequencer holds its
+offer until the take arrives, so the take names the buffer that was offered
+at the claim. The handover of a block context uses ``seq_blk_ready`` of the
+cycle before. This is safe because only a handover clears the sequencer's
+ready, and the handover register stays empty for a cycle after each one. No
+output of the combiner then depends on an input in the same cycle.
+
 Pass pipeline
 -------------
 

@@ -356,6 +356,11 @@ module bz_comb_chk (
   a_handover_ready :
   assert property (@(posedge clk) disable iff (!rst_n) comb_blk_valid |-> seq_blk_ready);
 
+  // The combiner reads ready a cycle late, so only a handover may clear it
+  a_ready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_blk_ready && !comb_blk_valid |=> seq_blk_ready);
+
   a_handover_gap :
   assert property (@(posedge clk) disable iff (!rst_n) comb_blk_valid |=> !comb_blk_valid);
 
