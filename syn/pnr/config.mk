@@ -64,11 +64,6 @@ endif
 ifeq ($(BZ_UNIT),bz_pc_load)
 export HOLD_SLACK_MARGIN ?= 45
 endif
-# The combiner routed 1.9 ps short of hold at BC between the rounding
-# stages of its datapath (dp_half_s3 to dp_rnd_s4) with the common margin
-ifeq ($(BZ_UNIT),bz_comb)
-export HOLD_SLACK_MARGIN ?= 45
-endif
 export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 
@@ -81,6 +76,14 @@ export SETUP_SLACK_MARGIN ?= 0
 # (48,953 and 51,766 buffers) and routed 26 and 6 ps short of hold at BC.
 ifneq ($(filter bz_chan bz_chan_dnorm bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
+endif
+# Nearly every register of the combiner needs hold buffers, its 8,320 bits
+# of skew FIFO among them. Within the flow's 20 % it routed 1.9 ps short at
+# BC, and a cap of 40 % was reached after the tree, which stops the flow. A
+# margin of 45 ps only needs more: both repairs stopped at 20 % (25,647
+# buffers) and left 10.5 ps.
+ifeq ($(BZ_UNIT),bz_comb)
+export BZ_HOLD_BUFFER_PERCENT = 80
 endif
 
 # The port clock takes the unit's own tree once it is built, so the repair
