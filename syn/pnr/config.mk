@@ -80,6 +80,14 @@ export SETUP_SLACK_MARGIN ?= 0
 ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
 endif
+# Nearly every register of the combiner needs hold buffers, its 8,320 bits
+# of skew FIFO among them. Within the flow's 20 % it routed 1.9 ps short at
+# BC, and a cap of 40 % was reached after the tree, which stops the flow. A
+# margin of 45 ps only needs more: both repairs stopped at 20 % (25,647
+# buffers) and left 10.5 ps.
+ifeq ($(BZ_UNIT),bz_comb)
+export BZ_HOLD_BUFFER_PERCENT = 80
+endif
 
 # The estimator's IDFT and DFT units reached the flow's cap with the flops of
 # their eight transform lanes (48,953 and 51,766 hold buffers). The lanes'
