@@ -494,8 +494,8 @@ ahead of it take to finish.
 The rule still holds back the antenna stream after a switch to a smaller N,
 because the new blocks fill the four z buffers and block contexts, sized for
 N = 256, while they wait. ``make measure-switch`` follows the stream until it
-is back on its line-rate schedule. From N = 256 to 64 it falls up to 7,307
-cycles behind, with up to 3,326 beats due and not taken, and catches up
+is back on its line-rate schedule. From N = 256 to 64 it falls up to 7,308
+cycles behind, with up to 3,327 beats due and not taken, and catches up
 after 70 blocks of N = 64 (RTL, every user 256-QAM, four passes).
 
 The scalars follow the design specification's per-pass scalars: ``Lu`` for the

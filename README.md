@@ -165,8 +165,8 @@ flight and check input backpressure and latency:
 
 | Case | Slots | Input backpressure | Worst latency | Result |
 |---|---|---|---|---|
-| `switch_n256_n64` | 2 x (N = 256, 4 blocks), 2 x (N = 64, 6 blocks) | 11,132 cycles | 11,491 | fails on backpressure (known issue) |
-| `switch_n256_n128` | 2 x (N = 256, 4 blocks), 2 x (N = 128, 4 blocks) | 7,725 cycles | 11,505 | fails on backpressure (known issue) |
+| `switch_n256_n64` | 2 x (N = 256, 4 blocks), 2 x (N = 64, 6 blocks) | 11,136 cycles | 11,491 | fails on backpressure (known issue) |
+| `switch_n256_n128` | 2 x (N = 256, 4 blocks), 2 x (N = 128, 4 blocks) | 7,726 cycles | 11,505 | fails on backpressure (known issue) |
 | `switch_n64_n256` | N = 64, 14 blocks, one idle N = 64 block period, 2 x (N = 256, 4 blocks) | 0 | 11,086 | pass |
 | `switch_n128_n256` | N = 128, 8 blocks, then 2 x (N = 256, 4 blocks) | 0 | 11,086 | pass |
 | `switch_p4_p1_n64` | 2 x (N = 64, 6 blocks, four passes), 2 x (N = 64, 6 blocks, one pass) | 0 | 3,532 | pass |
@@ -187,23 +187,23 @@ buffer in front of the detector holds), and the cycles in which
 
 | Switch | Runs (slots after the switch) | Pacing | Most late | Most beats waiting | Back on schedule after | Held back in all |
 |---|---|---|---|---|---|---|
-| N = 256 to 64 | `n256_n64_x8` (8 x 14 blocks), `n256x3_n64_x8`, `n256b14_n64_x8`, `n256_n64b4_x28` (28 x 4 blocks) | spread | 7,307 cycles | 3,326 beats | 70 blocks | 39,670 cycles |
-| N = 256 to 64 | `n256_n64_x8@burst` | burst | 4,857 | 2,406 | 49 | 24,719 |
-| N = 256 to 128 | `n256_n128_x4` (4 x 14 blocks), `n256x3_n128_x4` | spread | 3,427 | 1,561 | 21 | 16,850 |
-| N = 256 to 128 | `n256_n128b4_x14` (14 x 4 blocks) | spread | 3,427 | 1,561 | 21 | 16,873 |
-| N = 256 to 128 | `n256_n128_x4@burst` | burst | 977 | 978 | 9 | 2,292 |
-| N = 128 to 64 | `n128x3_n64_x8` (8 x 14 blocks) | spread | 2,934 | 1,336 | 26 | 12,711 |
-| N = 128 to 64 | `n128x3_n64_x8@burst` | burst | 1,710 | 1,024 | 17 | 5,490 |
+| N = 256 to 64 | `n256_n64_x8` (8 x 14 blocks), `n256x3_n64_x8`, `n256b14_n64_x8`, `n256_n64b4_x28` (28 x 4 blocks) | spread | 7,308 cycles | 3,327 beats | 70 blocks | 39,674 cycles |
+| N = 256 to 64 | `n256_n64_x8@burst` | burst | 4,858 | 2,407 | 49 | 24,724 |
+| N = 256 to 128 | `n256_n128_x4` (4 x 14 blocks), `n256x3_n128_x4` | spread | 3,428 | 1,561 | 21 | 16,856 |
+| N = 256 to 128 | `n256_n128b4_x14` (14 x 4 blocks) | spread | 3,428 | 1,561 | 21 | 16,879 |
+| N = 256 to 128 | `n256_n128_x4@burst` | burst | 978 | 979 | 9 | 2,296 |
+| N = 128 to 64 | `n128x3_n64_x8` (8 x 14 blocks) | spread | 2,935 | 1,337 | 26 | 12,717 |
+| N = 128 to 64 | `n128x3_n64_x8@burst` | burst | 1,711 | 1,024 | 17 | 5,503 |
 
 The runs of a row differ in what comes before the switch (one or three slots
 of four N = 256 blocks, or one slot of 14) and in the slot size after it, and
 give the same lateness, waiting beats and catch-up. A beat is 256 bits, so
-3,326 beats are 851,456 bits, 6.5 N = 64 blocks. In every run the latest beat
+3,327 beats are 851,712 bits, 6.5 N = 64 blocks. In every run the latest beat
 is in the fifth block after the switch. From there the stream gains about 100
 cycles a block at N = 64 (spread, 2,828 cycles every 28 blocks), and once it
 is back on schedule it is not held back again. Held back since the switch
 from N = 256 to 64 (spread, slots of 14 blocks), after 14, 28, 42, 56 and 70
-blocks: 12,681, 19,094, 27,030, 33,430 and 39,670 cycles, and 39,670 after
+blocks: 12,686, 19,095, 27,031, 33,431 and 39,674 cycles, and 39,674 after
 84, 98 and 112 blocks. Every LLR, status word and counter matches the
 bit-accurate model in every run, and the worst latency is 11,505 cycles or
 less in all but one.
@@ -213,9 +213,9 @@ between, after one idle N = 64 block period that the N = 256 channel load
 needs. In `n256_n64_again` the second switch comes 88 blocks after the first,
 with the stream back on schedule, and gives the same figures as the first. In
 `n256_n64_twice` it comes 32 blocks after the first: the stream catches up
-only within the N = 256 slot, whose first two blocks are taken 4,871 and 2,419
-cycles late, and the second switch then gives 8,219 cycles late, 3,742 beats
-waiting, back on schedule after 78 blocks, 45,051 cycles held back, and a
+only within the N = 256 slot, whose first two blocks are taken 4,877 and 2,425
+cycles late, and the second switch then gives 8,220 cycles late, 3,742 beats
+waiting, back on schedule after 78 blocks, 45,055 cycles held back, and a
 worst latency of 12,403 cycles, above the 12,000-cycle target, so this run
 fails `make measure-switch` (known issue).
 
@@ -730,8 +730,8 @@ of the precoder's netlist are in the detector's layout section, and
 
 | Issue | Figure and reason |
 |---|---|
-| Antenna backpressure at a line-rate switch to a smaller N | Measured by `make measure-switch` on the RTL (central build, every user 256-QAM, four passes, CP = N/8, an always-ready LLR sink, slots back to back, and each block's beats spread evenly over its period on a fixed line-rate schedule). After a switch from N = 256 to N = 64 the antenna stream falls up to 7,307 cycles behind its schedule, with up to 3,326 beats (851,456 bits, 6.5 N = 64 blocks) due and not taken, and it is back on schedule after 70 blocks of N = 64. It is held back 12,681 cycles over the first 14 blocks, 27,030 over 42, and 39,670 from block 70 on, however many blocks follow. From N = 256 to 128 the figures are 3,427 cycles, 1,561 beats, 21 blocks and at most 16,873 cycles held back, and from N = 128 to 64 they are 2,934 cycles, 1,336 beats, 26 blocks and 12,711 cycles. They hold for a switch made with the stream on schedule, with one or three slots of four N = 256 blocks or one slot of 14 before it and slots of 4 or 14 blocks after it. A buffer in front of the detector would therefore hold up to 3,326 beats through one such switch (measured as waiting beats, not run with such a buffer). A second switch before the stream has caught up adds to the figures (3,742 beats in `n256_n64_twice`, see the next row), and a stream that sends each block's beats one a cycle from its start falls less far behind (table in Throughput and latency). The new blocks wait for the older blocks' passes under the N-switch rule, and the four z buffers and four block contexts, sized for N = 256, cannot hold them. Splitting the z buffers and contexts at small N as the xbar and sbar buffers are split touches the matched filter, the combiner and both tops, and was not done. The `make test-top` cases `switch_n256_n64` and `switch_n256_n128` (held back 11,132 and 7,725 cycles, slots in Throughput and latency) are listed in dv/tests/known_failures.txt and reported as failed without failing the target. |
-| Latency above 12,000 cycles at a second switch before the stream has caught up | `make measure-switch` fails on run `n256_n64_twice`, paced as above. It switches from N = 256 to 64, sends 28 blocks of N = 64, then four N = 256 blocks after one idle N = 64 block period, and then 112 blocks of N = 64. The first N = 64 block after the second switch has a latency of 12,403 cycles and the third N = 256 block one of 12,230 cycles, against the target of 12,000. The stream, still behind from the first switch, delivers the N = 256 blocks closer together than their period (the first two are taken 4,871 and 2,419 cycles late), and the N = 64 blocks that follow wait for their passes. With the stream back on schedule before the N = 256 slot (`n256_n64_again`) the worst latency is 11,491 cycles. |
+| Antenna backpressure at a line-rate switch to a smaller N | Measured by `make measure-switch` on the RTL (central build, every user 256-QAM, four passes, CP = N/8, an always-ready LLR sink, slots back to back, and each block's beats spread evenly over its period on a fixed line-rate schedule). After a switch from N = 256 to N = 64 the antenna stream falls up to 7,308 cycles behind its schedule, with up to 3,327 beats (851,712 bits, 6.5 N = 64 blocks) due and not taken, and it is back on schedule after 70 blocks of N = 64. It is held back 12,686 cycles over the first 14 blocks, 27,031 over 42, and 39,674 from block 70 on, however many blocks follow. From N = 256 to 128 the figures are 3,428 cycles, 1,561 beats, 21 blocks and at most 16,879 cycles held back, and from N = 128 to 64 they are 2,935 cycles, 1,337 beats, 26 blocks and 12,717 cycles. They hold for a switch made with the stream on schedule, with one or three slots of four N = 256 blocks or one slot of 14 before it and slots of 4 or 14 blocks after it. A buffer in front of the detector would therefore hold up to 3,327 beats through one such switch (measured as waiting beats, not run with such a buffer). A second switch before the stream has caught up adds to the figures (3,742 beats in `n256_n64_twice`, see the next row), and a stream that sends each block's beats one a cycle from its start falls less far behind (table in Throughput and latency). The new blocks wait for the older blocks' passes under the N-switch rule, and the four z buffers and four block contexts, sized for N = 256, cannot hold them. Splitting the z buffers and contexts at small N as the xbar and sbar buffers are split touches the matched filter, the combiner and both tops, and was not done. The `make test-top` cases `switch_n256_n64` and `switch_n256_n128` (held back 11,136 and 7,726 cycles, slots in Throughput and latency) are listed in dv/tests/known_failures.txt and reported as failed without failing the target. |
+| Latency above 12,000 cycles at a second switch before the stream has caught up | `make measure-switch` fails on run `n256_n64_twice`, paced as above. It switches from N = 256 to 64, sends 28 blocks of N = 64, then four N = 256 blocks after one idle N = 64 block period, and then 112 blocks of N = 64. The first N = 64 block after the second switch has a latency of 12,403 cycles and the third N = 256 block one of 12,230 cycles, against the target of 12,000. The stream, still behind from the first switch, delivers the N = 256 blocks closer together than their period (the first two are taken 4,877 and 2,425 cycles late), and the N = 64 blocks that follow wait for their passes. With the stream back on schedule before the N = 256 slot (`n256_n64_again`) the worst latency is 11,491 cycles. |
 | A line-rate switch from N = 64 to N = 256 needs a pause | The N = 256 channel estimates take 16,404 cycles to load while the slot before streams, and the longest N = 64 slot lasts 15,750 cycles, so `switch_n64_n256` idles the antenna stream for one N = 64 block period before the switch. This follows from the channel stream's width. |
 | Timing depends on the synthesis margin | `make synth-unit SYN_UNIT=bz_solver` without the margin leaves 2,292 failing endpoints (-198.3 ps) inside single 18x18 products, where one operand bit drives 18 to 23 gates. |
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
