@@ -101,15 +101,12 @@ make gl                                       # synthesized central, estimator a
 ## Measured results
 
 Every figure names the make target that produced it and says whether it came
-from the RTL or from the bit-accurate model. The accuracy, line-rate and
-latency figures of the three blocks were taken before this release's reset
-and stream-fault changes and were not run again. Those changes touch the
-reset, the control flags that now take it, the combiner's handling of
-absent radio units and the precoder loader's skip, none of which moves a
-beat in a fault-free run at line rate, and every top-level and chained run
-of `make test` matches the models bit for bit on the final RTL. The tests,
-coverage, proofs, mutants, synthesis, layouts and gate-level runs are of the
-final RTL.
+from the RTL or from the bit-accurate model. The line-rate, latency and
+slot-switch figures of the three blocks were measured on the final RTL of
+this release. The accuracy figures come from the model, which every
+top-level and chained run of `make test` matches bit for bit on the final
+RTL. The tests, coverage, proofs, mutants, synthesis, layouts and gate-level
+runs are of the final RTL.
 
 ### Accuracy (model)
 
@@ -132,12 +129,7 @@ hold for the RTL.
 
 `make measure-perf` runs the central build with the antenna stream paced at
 line rate ((N + CP) x 15.625 cycles a block, CP = N/8), an always-ready LLR sink and every user at 256-QAM,
-checks every LLR against the model and judges each target itself. The
-figures below and those of the slot switches are of the RTL with the H^H read
-registered at both ports of the channel unit, which made every latency two
-cycles longer than in release 1.0. They were measured again after the
-normalize path gained a stage for its rounding add (commit 3df9d55), and none
-of them changed.
+checks every LLR against the model and judges each target itself.
 
 | Run | Target | Input backpressure | Worst latency | Solver busy |
 |---|---|---|---|---|
@@ -155,10 +147,8 @@ transforms never waited for the LLR FIFO.
 50 blocks in back-to-back slots of 4, 5 and 14 blocks, with the radio units'
 z frames paced at the block period: no radio-unit backpressure, solver busy
 89.6 %, worst latency 11,359 cycles from a block's last z beat (target
-12,000), every LLR as the model. The normalize path's extra stage (commit
-3df9d55) made the distributed latency one cycle longer. The runs with burst
-and spread z frames gave worst latencies of 11,358 and 11,356 cycles before
-it, and 11,359 and 11,357 after it.
+12,000), every LLR as the model. The runs with burst and spread z frames
+give worst latencies of 11,359 and 11,357 cycles.
 
 The slot-switch cases of `make test-top` run at line rate with blocks in
 flight and check input backpressure and latency:
@@ -504,9 +494,9 @@ counter matches the model.
 
 | N | Pilot backpressure | Noise estimate after last pilot beat | Last channel beat after last pilot beat | Limit |
 |---|---|---|---|---|
-| 64 | 0 | 1,156 cycles | 9,452 | 10,500 |
-| 128 | 0 | 2,246 cycles | 18,797 | 20,500 |
-| 256 | 0 | 4,424 cycles (limit 5,000) | 37,486 | 40,000 |
+| 64 | 0 | 1,156 cycles | 9,454 | 10,500 |
+| 128 | 0 | 2,246 cycles | 18,798 | 20,500 |
+| 256 | 0 | 4,426 cycles (limit 5,000) | 37,486 | 40,000 |
 
 Bit-exact agreement (RTL): `make test-ce-top` runs 29 cases (52 runs) against
 the model, among them every N, L, Q, T and mask changing between back-to-back
