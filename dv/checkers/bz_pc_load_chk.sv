@@ -29,6 +29,7 @@ module bz_pc_load_chk (
     ld_slot,
     ld_chn_err,
     state,
+    beat_end,
     prep_busy,
     use_busy,
     row_wr,
@@ -85,6 +86,7 @@ module bz_pc_load_chk (
   input logic [PC_SLOT_W-1:0] ld_slot;
   input logic ld_chn_err;
   input logic [1:0] state;
+  input logic beat_end;
   input logic [PC_NPAIR-1:0] prep_busy;
   input logic [PC_NPAIR-1:0] use_busy;
   input logic row_wr;
@@ -200,8 +202,10 @@ module bz_pc_load_chk (
   a_skip_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) state == 2'd3 |-> !s_chn_tready);
 
+  // A packet being discarded moves at one beat a cycle, up to its TLAST in
+  // the beat register
   a_drop_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) state == 2'd2 |-> s_chn_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) state == 2'd2 && !beat_end |-> s_chn_tready);
 
   // Queue pops in tag order
   a_take_valid :
@@ -373,6 +377,7 @@ bind bz_pc_load bz_pc_load_chk u_bz_pc_load_chk (
     .ld_slot(ld_slot),
     .ld_chn_err(ld_chn_err),
     .state(ld_state_q),
+    .beat_end(ld_in_end),
     .prep_busy(ld_prep_q),
     .use_busy(ld_use_q),
     .row_wr(ld_row_done),

@@ -9,7 +9,6 @@ module bz_pc_load_fv (
     input logic s_chn_tlast,
     input logic ctl_desc_valid,
     input logic [41:0] ctl_desc,
-    input logic [2:0] ctl_desc_level,
     input logic inv_c_ready,
     input logic pow_h_req,
     input logic pow_h_pair,
@@ -48,7 +47,6 @@ module bz_pc_load_fv (
       .s_chn_tlast(s_chn_tlast),
       .ctl_desc_valid(ctl_desc_valid),
       .ctl_desc(ctl_desc),
-      .ctl_desc_level(ctl_desc_level),
       .ld_desc_take(ld_desc_take),
       .ld_c_valid(ld_c_valid),
       .inv_c_ready(inv_c_ready),
@@ -146,8 +144,6 @@ module bz_pc_load_fv (
 
   always_comb begin
     if (rst_n) begin
-      assume (ctl_desc_valid == (ctl_desc_level != 0));
-      assume (ctl_desc_level <= 3'(PC_QDEPTH));
       if (ctl_desc_valid) begin
         assume (ctl_desc[PC_DESC_TAG_LSB+:PC_TAG_W] == take_tag_q);
         assume (ctl_desc[PC_DESC_NCODE_LSB+:PC_NCODE_W] == PC_N64);
@@ -277,16 +273,18 @@ module bz_pc_load_fv (
 `ifndef PC_FV_BANKS
 `ifndef PC_FV_NO_HELPERS
   // Induction helpers of the framer's registered decision: a first beat let
-  // in was looked at a cycle before, what allowed it still holds, and the
-  // framer decides nothing in the cycle of a registered pop. The room for
-  // Gram words is left out, as no property needs it.
+  // in was looked at on the port a cycle before, with the beat register
+  // empty, what allowed it still holds, and the framer decides nothing in the
+  // cycle of a registered pop. The room for Gram words is left out, as no
+  // property needs it.
   always_comb begin
     if (rst_n && dut.ld_head_go_q) begin
-      h_head_go: assert (dut.ld_in_head && s_chn_tvalid && !dut.ld_desc_take_q &&
-          (dut.ld_tag_equal ? (ctl_desc_valid && dut.ld_free_any && dut.ld_tokq_in_ready &&
-           dut.ld_slotq_room) : dut.ld_tag_behind));
+      h_head_go: assert (dut.ld_in_head && !dut.ld_in_valid_q && s_chn_tvalid &&
+          !dut.ld_desc_take_q &&
+          (dut.ld_look_equal ? (ctl_desc_valid && dut.ld_free_any && dut.ld_tokq_in_ready &&
+           dut.ld_slotq_room) : dut.ld_look_behind));
 `ifdef PC_FV_USE
-      h_head_go_ledger: assert (!dut.ld_tag_equal || dut.ld_ledger_room);
+      h_head_go_ledger: assert (!dut.ld_look_equal || dut.ld_ledger_room);
 `endif
     end
     if (rst_n) begin

@@ -1,9 +1,11 @@
 // Channel loader of the precoder. The framer checks each packet's tag against
 // the slot it expects and loads it, discards it or first erases the slots it
 // skipped, and gives every slot a token stream to the inverse and a record to
-// the symbols unit. The framer looks at a packet's first beat for a cycle
-// before it takes or discards it, and pops the descriptor queue a cycle after
-// the take, so the stream's ready and the queue's pop come from registers.
+// the symbols unit. Every beat taken at the port is registered and worked on
+// a cycle later. The framer looks at a packet's first beat on the port for a
+// cycle before it takes or discards it, and pops the descriptor queue a cycle
+// after the take, so the stream's ready and the queue's pop come from
+// registers.
 // Eight beats of a loaded slot make one row, which is
 // written into the H plane of the slot's pair and handed to the Gram engine
 // one antenna a cycle, and every 64 beats the regularized Gram word of one
@@ -18,7 +20,6 @@ module bz_pc_load (
     s_chn_tlast,
     ctl_desc_valid,
     ctl_desc,
-    ctl_desc_level,
     ld_desc_take,
     ld_c_valid,
     inv_c_ready,
@@ -47,7 +48,6 @@ module bz_pc_load (
 
   localparam integer LD_BEAT_W = 14;
   localparam integer LD_K_W = 8;
-  localparam integer LD_LEVEL_W = 3;
   localparam integer LD_ACC_W = 31;
   localparam integer LD_DIAG_BUS_W = PC_NUSR * LD_ACC_W;
   localparam integer LD_OFF_BUS_W = 2 * PC_NOFF * LD_ACC_W;
@@ -95,9 +95,6 @@ module bz_pc_load (
   // Descriptor queue head
   input wire ctl_desc_valid;
   input wire [PC_DESC_W-1:0] ctl_desc;
-  // verilator lint_off UNUSEDSIGNAL
-  input wire [LD_LEVEL_W-1:0] ctl_desc_level;
-  // verilator lint_on UNUSEDSIGNAL
   output wire ld_desc_take;
 
   // Gram words and tokens to the inverse
@@ -132,6 +129,7 @@ module bz_pc_load (
 
   integer idx;
   integer user;
+  integer lane;
 
   // Descriptor fields
   wire [PC_TAG_W-1:0] ld_desc_tag = ctl_desc[PC_DESC_TAG_LSB+:PC_TAG_W];
@@ -167,16 +165,38 @@ module bz_pc_load (
   wire ld_tokq_in_ready;
   wire ld_tokq_valid;
   wire [LD_TOKQ_W-1:0] ld_tokq_head;
+  wire [LD_TOKQ_AW:0] ld_tokq_level;
   wire ld_cwq_valid;
   wire ld_slotq_room;
   reg [LD_CWQ_AW:0] ld_ctok_q;
   wire ld_ledger_room;
 
-  // Head beat's tag against the expected one: ahead by 1 to 7, else behind
-  wire [PC_TAG_W-1:0] ld_tag_diff = s_chn_tuser - ld_tag_q;
+  // Beat register. A beat taken at the port is always worked on in the next
+  // cycle, so the ready of a cycle must already count the beat held here.
+  reg ld_in_valid_q;
+  reg [PC_HWORD_W-1:0] ld_in_beat_q;
+  reg [PC_TAG_W-1:0] ld_in_user_q;
+  reg ld_in_last_q;
+  reg [PC_HWORD_W-1:0] ld_port_packed;
+  wire ld_in_end = ld_in_valid_q && ld_in_last_q;
+
+  always @(*) begin
+    for (lane = 0; lane < PC_NGRP; lane = lane + 1) begin
+      ld_port_packed[lane*PC_HCPLX_W+:PC_CHN_W] = s_chn_tdata[lane*PC_LANE_W+:PC_CHN_W];
+      ld_port_packed[lane*PC_HCPLX_W+PC_CHN_W+:PC_CHN_W] =
+          s_chn_tdata[lane*PC_LANE_W+PC_LANE_W/2+:PC_CHN_W];
+    end
+  end
+
+  // Tags against the expected one, of the beat on the port and of the
+  // registered beat: ahead by 1 to 7, else behind
+  wire [PC_TAG_W-1:0] ld_look_diff = s_chn_tuser - ld_tag_q;
+  wire ld_look_equal = (ld_look_diff == {PC_TAG_W{1'b0}});
+  wire ld_look_behind = ld_look_diff[PC_TAG_W-1];
+  wire ld_look_ahead = !ld_look_equal && !ld_look_behind;
+  wire [PC_TAG_W-1:0] ld_tag_diff = ld_in_user_q - ld_tag_q;
   wire ld_tag_equal = (ld_tag_diff == {PC_TAG_W{1'b0}});
   wire ld_tag_behind = ld_tag_diff[PC_TAG_W-1];
-  wire ld_tag_ahead = !ld_tag_equal && !ld_tag_behind;
 
   // The queue head is stale in the cycle of a registered pop,
   // so the framer makes no decision on them in that cycle
@@ -190,28 +210,28 @@ module bz_pc_load (
   wire ld_in_head = (ld_state_q == LD_HEAD);
   wire ld_in_data = (ld_state_q == LD_DATA);
 
-  // The last beat of a row reserves the H plane for the write a cycle ahead.
-  // A reservation that went unused while the power unit waited gives the
-  // power unit the next cycle, so a stalled source never starves its reads.
-  reg ld_pow_turn_q;
-  wire ld_hram_blocked;
-  wire ld_row_next = ld_in_data && (ld_beat_q[2:0] == LD_LAST_USER);
-  wire ld_row_yield = ld_row_next && ld_pow_turn_q;
-  wire ld_resv = ld_row_next && !ld_pow_turn_q;
-
-  // Ready. The first beat of a packet is looked at in the cycle it is first
-  // offered and taken or discarded from the next one, by the registered
-  // decision. The source holds the beat meanwhile, and every condition of the
-  // decision only improves while the framer waits in LD_HEAD.
+  // Ready. The first beat of a packet is looked at on the port, once the
+  // beat register is empty, and taken from the next cycle by the registered
+  // decision. The source holds the beat meanwhile, and every condition of
+  // the decision only improves while the framer waits in LD_HEAD. Inside a
+  // packet the room for the next subcarrier counts the token and Gram word
+  // of the registered beat, but not this cycle's pops, which would put
+  // inv_c_ready in front of the port.
   reg ld_ready;
   reg ld_head_go_q;
   wire ld_head_go;
+  wire ld_erase;
+  wire ld_complete;
+  wire [5:0] ld_next_k_beat = ld_beat_q[5:0] + {5'd0, ld_in_valid_q};
+  wire ld_start_next_ok =
+      ((ld_tokq_level + {{LD_TOKQ_AW{1'b0}}, ld_complete}) < LD_TOKQ_DEPTH[LD_TOKQ_AW:0]) &&
+      ((ld_ctok_q + {{LD_CWQ_AW{1'b0}}, ld_complete}) < LD_CTOK_MAX);
 
   always @(*) begin
     case (ld_state_q)
-      LD_HEAD: ld_ready = ld_head_go_q;
-      LD_DATA: ld_ready = ((ld_beat_q[5:0] != 6'd0) || ld_start_ok) && !ld_row_yield;
-      LD_DROP: ld_ready = 1'b1;
+      LD_HEAD: ld_ready = ld_in_valid_q ? !ld_in_last_q : ld_head_go_q;
+      LD_DATA: ld_ready = !ld_in_end && (ld_erase || (ld_next_k_beat != 6'd0) || ld_start_next_ok);
+      LD_DROP: ld_ready = !ld_in_end;
       default: ld_ready = 1'b0;
     endcase
   end
@@ -232,9 +252,25 @@ module bz_pc_load (
 
   wire ld_fire = s_chn_tvalid && s_chn_tready;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_in_valid_q <= 1'b0;
+      ld_in_user_q  <= {PC_TAG_W{1'b0}};
+      ld_in_last_q  <= 1'b0;
+    end else begin
+      ld_in_valid_q <= ld_fire;
+      ld_in_user_q  <= s_chn_tuser;
+      ld_in_last_q  <= s_chn_tlast;
+    end
+  end
+
+  always @(posedge clk) begin
+    ld_in_beat_q <= ld_port_packed;
+  end
+
   // Beat of the slot being loaded, the first one straight from the queue head
-  wire ld_take_head = ld_fire && ld_in_head && ld_tag_equal;
-  wire ld_load_beat = ld_take_head || (ld_fire && ld_in_data);
+  wire ld_take_head = ld_in_valid_q && ld_in_head && ld_tag_equal;
+  wire ld_load_beat = ld_take_head || (ld_in_valid_q && ld_in_data);
   wire [LD_BEAT_W-1:0] ld_beat_idx = ld_in_head ? {LD_BEAT_W{1'b0}} : ld_beat_q;
   wire [PC_NCODE_W-1:0] ld_cur_ncode = ld_in_head ? ld_desc_ncode : ld_slot_ncode_q;
   wire [PC_TAG_W-1:0] ld_cur_tag = ld_in_head ? ld_desc_tag : ld_slot_tag_q;
@@ -252,24 +288,26 @@ module bz_pc_load (
     endcase
   end
 
-  wire [LD_BEAT_W-1:0] ld_cur_last = ld_in_head ? ld_desc_last : ld_slot_last_q;
-  wire ld_at_last = (ld_beat_idx == ld_cur_last);
+  // A first beat is never the last of 64N, which keeps the descriptor off
+  // the path to the port's ready
+  wire ld_at_last = ld_in_data && (ld_beat_q == ld_slot_last_q);
   wire [LD_K_W-1:0] ld_cur_k = ld_beat_idx[LD_BEAT_W-1:6];
 
   // Slot ends: loaded, erased by its length, or skipped
-  wire ld_loaded = ld_load_beat && s_chn_tlast && ld_at_last;
-  wire ld_erase = ld_load_beat && (s_chn_tlast != ld_at_last);
-  wire ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
+  wire ld_loaded = ld_load_beat && ld_in_last_q && ld_at_last;
+  assign ld_erase = ld_load_beat && (ld_in_last_q != ld_at_last);
+  assign ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
   // A skip does not wait for the descriptor of the packet's tag, because a
   // full queue of the slots in front would never let it be pushed
-  wire ld_skip_enter = ld_in_head && s_chn_tvalid && ld_tag_ahead && !ld_desc_take_q;
+  wire ld_skip_enter = ld_in_head && !ld_in_valid_q && s_chn_tvalid && ld_look_ahead &&
+      !ld_desc_take_q;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
-  wire ld_err_event = (ld_fire && ld_in_head && ld_tag_behind) || ld_skip_enter || ld_erase;
+  wire ld_err_event = (ld_in_valid_q && ld_in_head && ld_tag_behind) || ld_skip_enter || ld_erase;
 
-  assign ld_head_go = ld_in_head && s_chn_tvalid && !ld_fire &&
-      (ld_tag_equal ? ld_head_ok : ld_tag_behind);
+  assign ld_head_go = ld_in_head && !ld_in_valid_q && s_chn_tvalid && !ld_fire &&
+      (ld_look_equal ? ld_head_ok : ld_look_behind);
   assign ld_desc_take = ld_desc_take_q;
 
   // Framer transitions
@@ -279,12 +317,12 @@ module bz_pc_load (
       LD_HEAD: begin
         if (ld_take_head) begin
           if (ld_erase) begin
-            ld_state_d = s_chn_tlast ? LD_HEAD : LD_DROP;
+            ld_state_d = ld_in_last_q ? LD_HEAD : LD_DROP;
           end else begin
             ld_state_d = LD_DATA;
           end
-        end else if (ld_fire) begin
-          ld_state_d = s_chn_tlast ? LD_HEAD : LD_DROP;
+        end else if (ld_in_valid_q) begin
+          ld_state_d = ld_in_last_q ? LD_HEAD : LD_DROP;
         end else if (ld_skip_enter) begin
           ld_state_d = LD_SKIP;
         end
@@ -293,11 +331,11 @@ module bz_pc_load (
         if (ld_loaded) begin
           ld_state_d = LD_HEAD;
         end else if (ld_erase) begin
-          ld_state_d = s_chn_tlast ? LD_HEAD : LD_DROP;
+          ld_state_d = ld_in_last_q ? LD_HEAD : LD_DROP;
         end
       end
       LD_DROP: begin
-        if (ld_fire && s_chn_tlast) begin
+        if (ld_in_end) begin
           ld_state_d = LD_HEAD;
         end
       end
@@ -438,13 +476,6 @@ module bz_pc_load (
 
   wire ld_tokq_out_ready;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Ready and valid tell all the framer needs of the queues
-  wire [LD_TOKQ_AW:0] ld_tokq_level;
-  wire [LD_CWQ_AW:0] ld_cwq_level;
-  wire ld_cwq_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
-
   bz_fifo #(
       .WIDTH (LD_TOKQ_W),
       .DEPTH (LD_TOKQ_DEPTH),
@@ -463,9 +494,9 @@ module bz_pc_load (
 
   // Rows: seven beats wait in the fill registers, the eighth completes the
   // row, which is written into all eight banks of the plane and then
-  // shifted out to the Gram engine one antenna a cycle
+  // shifted out to the Gram engine one antenna a cycle. The write reserves
+  // the plane in its own cycle, from the beat register alone.
   reg [PC_HWORD_W-1:0] ld_fill_q[0:PC_NUSR-2];
-  reg [PC_HWORD_W-1:0] ld_beat_packed;
   reg [PC_HROW_W-1:0] ld_row_in;
   reg [PC_HROW_W-1:0] ld_row_q;
   reg ld_row_first_q;
@@ -473,36 +504,30 @@ module bz_pc_load (
   reg ld_upd_active_q;
   reg [2:0] ld_upd_ant_q;
   wire ld_row_done = ld_load_beat && (ld_beat_idx[2:0] == LD_LAST_USER);
+  wire ld_resv = ld_in_valid_q && ld_in_data && (ld_beat_q[2:0] == LD_LAST_USER);
 
   always @(*) begin
-    for (idx = 0; idx < PC_NGRP; idx = idx + 1) begin
-      ld_beat_packed[idx*PC_HCPLX_W+:PC_CHN_W] = s_chn_tdata[idx*PC_LANE_W+:PC_CHN_W];
-      ld_beat_packed[idx*PC_HCPLX_W+PC_CHN_W+:PC_CHN_W] =
-          s_chn_tdata[idx*PC_LANE_W+PC_LANE_W/2+:PC_CHN_W];
-    end
     for (idx = 0; idx < PC_NGRP; idx = idx + 1) begin
       for (user = 0; user < PC_NUSR - 1; user = user + 1) begin
         ld_row_in[idx*PC_HWORD_W+user*PC_HCPLX_W+:PC_HCPLX_W] =
             ld_fill_q[user][idx*PC_HCPLX_W+:PC_HCPLX_W];
       end
       ld_row_in[idx*PC_HWORD_W+(PC_NUSR-1)*PC_HCPLX_W+:PC_HCPLX_W] =
-          ld_beat_packed[idx*PC_HCPLX_W+:PC_HCPLX_W];
+          ld_in_beat_q[idx*PC_HCPLX_W+:PC_HCPLX_W];
     end
   end
 
   always @(posedge clk) begin
     if (ld_load_beat && !ld_row_done) begin
-      ld_fill_q[ld_beat_idx[2:0]] <= ld_beat_packed;
+      ld_fill_q[ld_beat_idx[2:0]] <= ld_in_beat_q;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_pow_turn_q <= 1'b0;
       ld_upd_active_q <= 1'b0;
       ld_upd_ant_q <= 3'd0;
     end else begin
-      ld_pow_turn_q <= ld_hram_blocked && !ld_row_done;
       if (ld_row_done) begin
         ld_upd_active_q <= 1'b1;
         ld_upd_ant_q <= 3'd0;
@@ -533,23 +558,22 @@ module bz_pc_load (
 
   // H planes
   bz_pc_load_hram u_hram (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .hram_resv       (ld_resv),
-      .hram_wr_go      (ld_row_done),
-      .hram_wr_pair    (ld_cur_pair),
-      .hram_wr_addr    (ld_beat_idx[LD_BEAT_W-1:3]),
-      .hram_wr_row     (ld_row_q),
-      .hram_pow_blocked(ld_hram_blocked),
-      .pow_h_req       (pow_h_req),
-      .pow_h_pair      (pow_h_pair),
-      .pow_h_addr      (pow_h_addr),
-      .ld_h_gnt        (ld_h_gnt),
-      .ld_h_pow_rdata  (ld_h_pow_rdata),
-      .ant_h_req       (ant_h_req),
-      .ant_h_pair      (ant_h_pair),
-      .ant_h_addr      (ant_h_addr),
-      .ld_h_ant_rdata  (ld_h_ant_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hram_resv     (ld_resv),
+      .hram_wr_go    (ld_row_done),
+      .hram_wr_pair  (ld_cur_pair),
+      .hram_wr_addr  (ld_beat_idx[LD_BEAT_W-1:3]),
+      .hram_wr_row   (ld_row_in),
+      .pow_h_req     (pow_h_req),
+      .pow_h_pair    (pow_h_pair),
+      .pow_h_addr    (pow_h_addr),
+      .ld_h_gnt      (ld_h_gnt),
+      .ld_h_pow_rdata(ld_h_pow_rdata),
+      .ant_h_req     (ant_h_req),
+      .ant_h_pair    (ant_h_pair),
+      .ant_h_addr    (ant_h_addr),
+      .ld_h_ant_rdata(ld_h_ant_rdata)
   );
 
   // Gram engine and normalization. The subcarrier's mask and alpha are
@@ -616,21 +640,44 @@ module bz_pc_load (
   reg [LD_GAP_W-1:0] ld_gap_q;
   wire ld_gap_ok = (ld_gap_q == LD_GAP_FULL);
 
-  bz_fifo #(
-      .WIDTH (PC_CWORD_W),
-      .DEPTH (LD_CWQ_DEPTH),
-      .ADDR_W(LD_CWQ_AW)
-  ) u_cwq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (ld_norm_valid),
-      .fifo_in_ready (ld_cwq_in_ready),
-      .fifo_in_data  (ld_norm_word),
-      .fifo_out_valid(ld_cwq_valid),
-      .fifo_out_ready(ld_cwq_out_ready),
-      .fifo_out_data (ld_c_word),
-      .fifo_level    (ld_cwq_level)
-  );
+  // Two-word queue with its head in a register of its own, which drives
+  // ld_c_word, so the port sees no read multiplexer
+  reg [PC_CWORD_W-1:0] ld_cwq_head_q;
+  reg [PC_CWORD_W-1:0] ld_cwq_tail_q;
+  reg [LD_CWQ_AW:0] ld_cwq_count_q;
+  wire ld_cwq_head_from_tail = ld_cwq_out_ready && (ld_cwq_count_q == 2'd2);
+  wire ld_cwq_head_from_in = ld_norm_valid &&
+      ((ld_cwq_count_q == 2'd0) || ((ld_cwq_count_q == 2'd1) && ld_cwq_out_ready));
+  wire ld_cwq_tail_from_in = ld_norm_valid && !ld_cwq_head_from_in;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker asserts every push against this
+  wire ld_cwq_in_ready = (ld_cwq_count_q != LD_CWQ_DEPTH[LD_CWQ_AW:0]);
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ld_cwq_valid = (ld_cwq_count_q != 2'd0);
+  assign ld_c_word = ld_cwq_head_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_cwq_count_q <= 2'd0;
+    end else if (ld_norm_valid && !ld_cwq_out_ready) begin
+      ld_cwq_count_q <= ld_cwq_count_q + 2'd1;
+    end else if (ld_cwq_out_ready && !ld_norm_valid) begin
+      ld_cwq_count_q <= ld_cwq_count_q - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_cwq_head_from_tail) begin
+      ld_cwq_head_q <= ld_cwq_tail_q;
+    end else if (ld_cwq_head_from_in) begin
+      ld_cwq_head_q <= ld_norm_word;
+    end
+    if (ld_cwq_tail_from_in) begin
+      ld_cwq_tail_q <= ld_norm_word;
+    end
+  end
 
   assign ld_c_valid = ld_tokq_valid && (ld_head_abort || (ld_cwq_valid && ld_gap_ok));
   assign ld_c_tok = ld_tokq_head[PC_TOK_W-1:0];

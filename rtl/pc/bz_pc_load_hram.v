@@ -1,14 +1,14 @@
 // H planes of both pairs and their three ports. Each plane is eight one-port
 // banks, bank j holding antenna 8g + j of row (k, g). The loader writes a whole
-// row at once and reserves the plane a cycle ahead, the antennas unit reads
-// the plane in use and is always granted, and the power unit reads the plane
-// being prepared in any cycle without a reservation. The grant is offered
-// from the reservation alone, so it does not wait for a request. The two
-// readers never share a pair, because a pair is in use only after its
-// preparation has ended. Requests are decoded
-// into registers of each bank, because a request bit would otherwise drive
-// the pins of 40 macros, so a bank is accessed the cycle after the request
-// and its word reaches the port the cycle after that.
+// row at once and reserves the plane in the cycle of the write, the antennas
+// unit reads the plane in use and is always granted, and the power unit reads
+// the plane being prepared in any cycle without a reservation. The grant is
+// offered from the reservation alone, so it does not wait for a request. The
+// two readers never share a pair, because a pair is in use only after its
+// preparation has ended. Requests are decoded into registers of each bank,
+// because a request bit would otherwise drive the pins of 40 macros, so a bank
+// is accessed the cycle after the request and its word reaches the port the
+// cycle after that.
 module bz_pc_load_hram (
     clk,
     rst_n,
@@ -17,7 +17,6 @@ module bz_pc_load_hram (
     hram_wr_pair,
     hram_wr_addr,
     hram_wr_row,
-    hram_pow_blocked,
     pow_h_req,
     pow_h_pair,
     pow_h_addr,
@@ -40,7 +39,6 @@ module bz_pc_load_hram (
   input wire hram_wr_pair;
   input wire [PC_HADDR_W-1:0] hram_wr_addr;
   input wire [PC_HROW_W-1:0] hram_wr_row;
-  output wire hram_pow_blocked;
   input wire pow_h_req;
   input wire pow_h_pair;
   input wire [PC_HADDR_W-1:0] pow_h_addr;
@@ -57,7 +55,6 @@ module bz_pc_load_hram (
   // Power unit grant. A reservation holds back the power unit's read of
   // either plane, which costs it one cycle in eight at most.
   assign ld_h_gnt = !hram_resv;
-  assign hram_pow_blocked = pow_h_req && hram_resv;
 
   // Read plane of each port, two cycles after its request
   reg hram_pow_pair_q;
@@ -94,6 +91,7 @@ module bz_pc_load_hram (
         (* keep *) reg bank_en_q;
         (* keep *) reg bank_we_q;
         (* keep *) reg [PC_HADDR_W-1:0] bank_addr_q;
+        reg [PC_HWORD_W-1:0] bank_wdata_q;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -105,8 +103,14 @@ module bz_pc_load_hram (
           end
         end
 
+        // Each bank registers its slice of the row, so the macro data pins
+        // are driven by flops of their own beside them and not by the row
+        // register that also feeds the Gram engine
         always @(posedge clk) begin
           bank_addr_q <= plane_addr;
+          if (plane_wr) begin
+            bank_wdata_q <= hram_wr_row[gb*PC_HWORD_W+:PC_HWORD_W];
+          end
         end
 
         bz_ram_sp #(
@@ -118,7 +122,7 @@ module bz_pc_load_hram (
             .ram_en   (bank_en_q),
             .ram_we   (bank_we_q),
             .ram_addr (bank_addr_q),
-            .ram_wdata(hram_wr_row[gb*PC_HWORD_W+:PC_HWORD_W]),
+            .ram_wdata(bank_wdata_q),
             .ram_rdata(hram_rdata[gp][gb*PC_HWORD_W+:PC_HWORD_W])
         );
       end

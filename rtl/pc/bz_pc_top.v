@@ -70,7 +70,10 @@ module bz_pc_top (
   // Control
   wire ctl_desc_valid;
   wire [PC_DESC_W-1:0] ctl_desc;
+  // verilator lint_off UNUSEDSIGNAL
+  // Control reads the queue level itself, for QUEUE and the push decision
   wire [PC_F_LEVEL_W-1:0] ctl_desc_level;
+  // verilator lint_on UNUSEDSIGNAL
   wire ld_desc_take;
   wire pow_beta_busy;
   wire [PC_ANT_IDX_W-1:0] pow_limit_idx;
@@ -197,7 +200,6 @@ module bz_pc_top (
       .s_chn_tlast   (s_chn_tlast),
       .ctl_desc_valid(ctl_desc_valid),
       .ctl_desc      (ctl_desc),
-      .ctl_desc_level(ctl_desc_level),
       .ld_desc_take  (ld_desc_take),
       .ld_chn_err    (ld_chn_err),
       .ld_c_valid    (ld_c_valid),

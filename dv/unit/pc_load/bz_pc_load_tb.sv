@@ -28,7 +28,6 @@ module bz_pc_load_tb;
   logic s_chn_tlast;
   logic ctl_desc_valid;
   logic [PC_DESC_W-1:0] ctl_desc;
-  logic [2:0] ctl_desc_level;
   logic ld_desc_take;
   logic ld_c_valid;
   logic inv_c_ready;
@@ -62,7 +61,6 @@ module bz_pc_load_tb;
       .s_chn_tlast   (s_chn_tlast),
       .ctl_desc_valid(ctl_desc_valid),
       .ctl_desc      (ctl_desc),
-      .ctl_desc_level(ctl_desc_level),
       .ld_desc_take  (ld_desc_take),
       .ld_c_valid    (ld_c_valid),
       .inv_c_ready   (inv_c_ready),
@@ -192,7 +190,6 @@ module bz_pc_load_tb;
     int head;
     head = (taken < n_desc) ? taken : 0;
     ctl_desc_valid = (pushed > taken);
-    ctl_desc_level = 3'(pushed - taken);
     ctl_desc = '0;
     ctl_desc[PC_DESC_TAG_LSB+:PC_TAG_W] = 4'(taken % 16);
     if (n_desc > 0) begin
@@ -232,11 +229,13 @@ module bz_pc_load_tb;
       end
       if (s_chn_tvalid && !s_chn_tready && in_packet) stalls_mid <= stalls_mid + 1;
       // A first beat of the expected tag waits only for its descriptor or a
-      // pair, after the one cycle in which the loader looks at it
+      // pair, after the one cycle in which the loader looks at it once the
+      // beat before it has been worked off
       first_wait_q <= s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
-          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any;
+          !u_dut.ld_in_valid_q && u_dut.ld_look_equal && ctl_desc_valid && u_dut.ld_free_any;
       if (first_wait_q && s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
-          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any) begin
+          !u_dut.ld_in_valid_q && u_dut.ld_look_equal && ctl_desc_valid &&
+          u_dut.ld_free_any) begin
         stalls_first <= stalls_first + 1;
       end
       if (!s_chn_tvalid || s_chn_tready) begin
@@ -515,7 +514,6 @@ module bz_pc_load_tb;
   int cov_slotq_full = 0;
   int cov_tokq_full = 0;
   int cov_words_held = 0;
-  int cov_pow_turn = 0;
   int cov_skip_release = 0;
   int cov_erase_in_flight = 0;
 
@@ -524,7 +522,6 @@ module bz_pc_load_tb;
       if (!u_dut.ld_slotq_in_ready) cov_slotq_full <= cov_slotq_full + 1;
       if (!u_dut.ld_tokq_in_ready) cov_tokq_full <= cov_tokq_full + 1;
       if (u_dut.ld_ctok_q == 2) cov_words_held <= cov_words_held + 1;
-      if (u_dut.ld_pow_turn_q && pow_h_req && ld_h_gnt) cov_pow_turn <= cov_pow_turn + 1;
       if (ant_use_done != '0 && !u_dut.ld_use_owned) cov_skip_release <= cov_skip_release + 1;
       if (u_dut.ld_erase && (u_dut.ld_gram_busy || u_dut.ld_norm_busy)) begin
         cov_erase_in_flight <= cov_erase_in_flight + 1;
@@ -574,9 +571,8 @@ module bz_pc_load_tb;
       fail("the record and token queues were never full");
     end
     $display(
-        "[tb] cycles with the record queue full %0d, token queue full %0d, two Gram words held %0d; power grants after a yielded row %0d; skipped releases %0d; erases with Gram sums in flight %0d",
-        cov_slotq_full, cov_tokq_full, cov_words_held, cov_pow_turn, cov_skip_release,
-        cov_erase_in_flight);
+        "[tb] cycles with the record queue full %0d, token queue full %0d, two Gram words held %0d; skipped releases %0d; erases with Gram sums in flight %0d",
+        cov_slotq_full, cov_tokq_full, cov_words_held, cov_skip_release, cov_erase_in_flight);
     if (errors != 0) begin
       $error("FAIL: %0d errors", errors);
     end else begin
