@@ -660,8 +660,11 @@ first failing step. The rows on the framer's decision and on the power
 unit's reads of the H planes and A buffers were run on the RTL after its
 port timing fixes (registered stream ready, H plane grant from the row
 reservation, registered A buffer request), with smtbmc at 12 cycles. The
-plane fault needs two pairs in preparation, beyond 12 cycles, and was shown
-by the full banks task. The other rows date from the RTL before those fixes.
+framer's decision row and the row of the power unit's reads in a reserved
+cycle were run again, at 14 cycles, once the loader registered the channel
+beat. The plane fault needs two pairs in preparation, beyond 12 cycles, and
+was shown by the full banks task. The other rows date from the RTL before
+those fixes.
 A marker may
 only come between blocks, and a block is 64 records, so the marker fault is
 beyond a short trace. It was shown by the full task, whose induction step

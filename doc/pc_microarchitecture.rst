@@ -83,14 +83,13 @@ Signal                Bits Meaning
 ===================== ==== ================================================
 ctl_desc_valid        1    queue not empty
 ctl_desc              42   head descriptor record
-ctl_desc_level        3    descriptors queued (0 to 4)
 ld_desc_take          1    pop the head (one per cycle at most), from a
                            register
 ===================== ==== ================================================
 
 The loader pops the head in the cycle after it has taken the descriptor, and
 makes no decision on the queue head in the cycle of a pop, when it is one
-entry stale. Control decides a push in the APB setup phase from the
+entry stale. Control decides a push in the APB setup phase from its queue
 level and the pop of that cycle, so a take in the access cycle never changes
 it.
 
@@ -99,16 +98,23 @@ once. The loader erases the slots ``T`` up to ``T' - 1`` one pop every other
 cycle as their descriptors reach the head, and then goes back to the head
 state, where the packet waits for the descriptor of ``T'``. The skip does not
 wait for that descriptor first, because with a full queue it could never be
-pushed. The loader does not use ``ctl_desc_level``.
+pushed.
 
-The loader looks at the first beat of a channel packet for one cycle before
-it takes or discards it, so ``s_chn_tready`` comes from a register and a
-packet costs one cycle more than its beats. Inside a packet the stream runs
-at one beat a cycle.
+Every channel beat the loader takes goes into a beat register, and the
+framer works on it in the next cycle, so no input of the stream reaches the
+framer's decisions. The loader looks at the first beat of a packet on the
+port for one cycle before it takes or discards it, and it looks only once the
+beat before has left the beat register. A packet therefore costs one cycle
+more than its beats after an idle stream, and two when it directly follows
+the packet before. Inside a packet the stream runs at one beat a cycle.
+``s_chn_tready`` comes from registers. It counts the beat in the beat
+register, and the room it needs for a new subcarrier's token and C word
+leaves out the pops of the same cycle, because ``inv_c_ready`` must not
+reach the port.
 
 Loader to inverse (valid/ready): ``ld_c_valid``, ``inv_c_ready``,
-``ld_c_word`` (1,148 bits), ``ld_c_mask`` (8), ``ld_c_tok`` (18). An abort
-token carries no C word. The loader sends at most one C word per 64 cycles.
+``ld_c_word`` (1,148 bits, from a register), ``ld_c_mask`` (8), ``ld_c_tok``
+(18). An abort token carries no C word. The loader sends at most one C word per 64 cycles.
 
 Inverse to power (valid/ready): ``inv_tok_valid``, ``pow_tok_ready``,
 ``inv_tok`` (18). The A word of the token's subcarrier is in the A buffer
@@ -117,7 +123,8 @@ when the token is offered.
 H plane ports, owned by the loader, fixed latency ``PC_RD_LAT`` (2) from the
 cycle a request is granted to the cycle the data is valid. ``ld_h_gnt`` comes
 from the loader's row reservation alone and holds back the power unit's read
-of either plane in a reserved cycle. The power unit reads when ``pow_h_req``
+of either plane in a reserved cycle. The loader reserves the plane in the
+cycle it requests a row write, which it decides from the beat register. The power unit reads when ``pow_h_req``
 and ``ld_h_gnt`` are both high. The antennas unit and the power unit never
 read the same pair, because a pair is in use only after its preparation has
 ended, and the checker asserts it.
