@@ -387,7 +387,7 @@ bind bz_pc_load bz_pc_load_chk u_bz_pc_load_chk (
     .tokq_in_ready(ld_tokq_in_ready),
     .cwq_push(ld_norm_valid),
     .cwq_in_ready(ld_cwq_in_ready),
-    .cwq_pop(ld_cwq_out_ready),
+    .cwq_pop(ld_cwq_pop_q),
     .cwq_valid(ld_cwq_valid),
     .slot_push(ld_rec_push_q),
     .slotq_in_ready(ld_slotq_in_ready),

@@ -273,18 +273,18 @@ module bz_pc_load_fv (
 `ifndef PC_FV_BANKS
 `ifndef PC_FV_NO_HELPERS
   // Induction helpers of the framer's registered decision: a first beat let
-  // in was looked at on the port a cycle before, with the beat register
-  // empty, what allowed it still holds, and the framer decides nothing in the
-  // cycle of a registered pop. The room for Gram words is left out, as no
-  // property needs it.
+  // in was looked at a cycle before, after it had waited a cycle with the
+  // beat register empty, what allowed it still holds, and the framer decides
+  // nothing in the cycle of a registered pop. The room for Gram words is left
+  // out, as no property needs it.
   always_comb begin
     if (rst_n && dut.ld_head_go_q) begin
-      h_head_go: assert (dut.ld_in_head && !dut.ld_in_valid_q && s_chn_tvalid &&
-          !dut.ld_desc_take_q &&
-          (dut.ld_look_equal ? (ctl_desc_valid && dut.ld_free_any && dut.ld_tokq_in_ready &&
-           dut.ld_slotq_room) : dut.ld_look_behind));
+      h_head_go: assert (dut.ld_in_head && !dut.ld_in_valid_q && dut.ld_port_wait_q &&
+          s_chn_tvalid && !dut.ld_desc_take_q &&
+          (dut.ld_tag_equal ? (ctl_desc_valid && dut.ld_free_any && dut.ld_tokq_in_ready &&
+           dut.ld_slotq_room) : dut.ld_tag_behind));
 `ifdef PC_FV_USE
-      h_head_go_ledger: assert (!dut.ld_look_equal || dut.ld_ledger_room);
+      h_head_go_ledger: assert (!dut.ld_tag_equal || dut.ld_ledger_room);
 `endif
     end
     if (rst_n) begin

@@ -1,11 +1,11 @@
 // Channel loader of the precoder. The framer checks each packet's tag against
 // the slot it expects and loads it, discards it or first erases the slots it
 // skipped, and gives every slot a token stream to the inverse and a record to
-// the symbols unit. Every beat taken at the port is registered and worked on
-// a cycle later. The framer looks at a packet's first beat on the port for a
-// cycle before it takes or discards it, and pops the descriptor queue a cycle
-// after the take, so the stream's ready and the queue's pop come from
-// registers.
+// the symbols unit. The stream's inputs go straight into registers: a beat
+// taken at the port is worked on a cycle later, and a first beat left waiting
+// is looked at from the same registers before the registered decision takes
+// or discards it. The descriptor queue is popped a cycle after the take, so
+// the stream's ready and the queue's pop come from registers.
 // Eight beats of a loaded slot make one row, which is
 // written into the H plane of the slot's pair and handed to the Gram engine
 // one antenna a cycle, and every 64 beats the regularized Gram word of one
@@ -173,7 +173,10 @@ module bz_pc_load (
 
   // Beat register. A beat taken at the port is always worked on in the next
   // cycle, so the ready of a cycle must already count the beat held here.
+  // TUSER and TLAST are registered every cycle, so after a cycle in which a
+  // beat waited they show the beat still waiting on the port.
   reg ld_in_valid_q;
+  reg ld_port_wait_q;
   reg [PC_HWORD_W-1:0] ld_in_beat_q;
   reg [PC_TAG_W-1:0] ld_in_user_q;
   reg ld_in_last_q;
@@ -188,15 +191,11 @@ module bz_pc_load (
     end
   end
 
-  // Tags against the expected one, of the beat on the port and of the
-  // registered beat: ahead by 1 to 7, else behind
-  wire [PC_TAG_W-1:0] ld_look_diff = s_chn_tuser - ld_tag_q;
-  wire ld_look_equal = (ld_look_diff == {PC_TAG_W{1'b0}});
-  wire ld_look_behind = ld_look_diff[PC_TAG_W-1];
-  wire ld_look_ahead = !ld_look_equal && !ld_look_behind;
+  // Registered tag against the expected one: ahead by 1 to 7, else behind
   wire [PC_TAG_W-1:0] ld_tag_diff = ld_in_user_q - ld_tag_q;
   wire ld_tag_equal = (ld_tag_diff == {PC_TAG_W{1'b0}});
   wire ld_tag_behind = ld_tag_diff[PC_TAG_W-1];
+  wire ld_tag_ahead = !ld_tag_equal && !ld_tag_behind;
 
   // The queue head is stale in the cycle of a registered pop,
   // so the framer makes no decision on them in that cycle
@@ -210,16 +209,17 @@ module bz_pc_load (
   wire ld_in_head = (ld_state_q == LD_HEAD);
   wire ld_in_data = (ld_state_q == LD_DATA);
 
-  // Ready. The first beat of a packet is looked at on the port, once the
-  // beat register is empty, and taken from the next cycle by the registered
-  // decision. The source holds the beat meanwhile, and every condition of
-  // the decision only improves while the framer waits in LD_HEAD. Inside a
-  // packet the room for the next subcarrier counts the token and Gram word
-  // of the registered beat, but not this cycle's pops, which would put
-  // inv_c_ready in front of the port.
+  // Ready. The first beat of a packet is looked at once it has waited a
+  // cycle with the beat register empty, and taken from the next cycle by the
+  // registered decision. The source holds the beat meanwhile, and every
+  // condition of the decision only improves while the framer waits in
+  // LD_HEAD. Inside a packet the room for the next subcarrier counts the
+  // token and Gram word of the registered beat, but not this cycle's pops,
+  // which would put inv_c_ready in front of the port.
   reg ld_ready;
   reg ld_head_go_q;
   wire ld_head_go;
+  wire ld_look = ld_in_head && ld_port_wait_q && !ld_head_go_q;
   wire ld_erase;
   wire ld_complete;
   wire [5:0] ld_next_k_beat = ld_beat_q[5:0] + {5'd0, ld_in_valid_q};
@@ -254,13 +254,15 @@ module bz_pc_load (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_in_valid_q <= 1'b0;
-      ld_in_user_q  <= {PC_TAG_W{1'b0}};
-      ld_in_last_q  <= 1'b0;
+      ld_in_valid_q  <= 1'b0;
+      ld_port_wait_q <= 1'b0;
+      ld_in_user_q   <= {PC_TAG_W{1'b0}};
+      ld_in_last_q   <= 1'b0;
     end else begin
-      ld_in_valid_q <= ld_fire;
-      ld_in_user_q  <= s_chn_tuser;
-      ld_in_last_q  <= s_chn_tlast;
+      ld_in_valid_q  <= ld_fire;
+      ld_port_wait_q <= s_chn_tvalid && !ld_fire;
+      ld_in_user_q   <= s_chn_tuser;
+      ld_in_last_q   <= s_chn_tlast;
     end
   end
 
@@ -299,15 +301,13 @@ module bz_pc_load (
   assign ld_complete = ld_load_beat && (ld_beat_idx[5:0] == LD_LAST_BEAT_OF_K) && !ld_erase;
   // A skip does not wait for the descriptor of the packet's tag, because a
   // full queue of the slots in front would never let it be pushed
-  wire ld_skip_enter = ld_in_head && !ld_in_valid_q && s_chn_tvalid && ld_look_ahead &&
-      !ld_desc_take_q;
+  wire ld_skip_enter = ld_look && ld_tag_ahead && !ld_desc_take_q;
   wire ld_skip_done = (ld_state_q == LD_SKIP) && (ld_tag_q == ld_skip_tag_q);
   wire ld_skip_one = (ld_state_q == LD_SKIP) && !ld_skip_done && ld_skip_ok;
   wire ld_slot_end = ld_loaded || ld_erase || ld_skip_one;
   wire ld_err_event = (ld_in_valid_q && ld_in_head && ld_tag_behind) || ld_skip_enter || ld_erase;
 
-  assign ld_head_go = ld_in_head && !ld_in_valid_q && s_chn_tvalid && !ld_fire &&
-      (ld_look_equal ? ld_head_ok : ld_look_behind);
+  assign ld_head_go = ld_look && (ld_tag_equal ? ld_head_ok : ld_tag_behind);
   assign ld_desc_take = ld_desc_take_q;
 
   // Framer transitions
@@ -365,7 +365,7 @@ module bz_pc_load (
         ld_tag_q <= ld_tag_q + 1'b1;
       end
       if (ld_skip_enter) begin
-        ld_skip_tag_q <= s_chn_tuser;
+        ld_skip_tag_q <= ld_in_user_q;
       end
       if (ld_load_beat) begin
         ld_beat_q <= ld_beat_idx + 1'b1;
@@ -641,18 +641,22 @@ module bz_pc_load (
   wire ld_gap_ok = (ld_gap_q == LD_GAP_FULL);
 
   // Two-word queue with its head in a register of its own, which drives
-  // ld_c_word, so the port sees no read multiplexer
+  // ld_c_word, so the port sees no read multiplexer. The queue moves a cycle
+  // after the inverse takes a word, which keeps inv_c_ready off the head's
+  // 1,148 flops. The stale head is never offered, because the next word
+  // waits 64 cycles for its gap.
   reg [PC_CWORD_W-1:0] ld_cwq_head_q;
   reg [PC_CWORD_W-1:0] ld_cwq_tail_q;
   reg [LD_CWQ_AW:0] ld_cwq_count_q;
-  wire ld_cwq_head_from_tail = ld_cwq_out_ready && (ld_cwq_count_q == 2'd2);
+  reg ld_cwq_pop_q;
+  wire ld_cwq_head_from_tail = ld_cwq_pop_q && (ld_cwq_count_q == 2'd2);
   wire ld_cwq_head_from_in = ld_norm_valid &&
-      ((ld_cwq_count_q == 2'd0) || ((ld_cwq_count_q == 2'd1) && ld_cwq_out_ready));
+      ((ld_cwq_count_q == 2'd0) || ((ld_cwq_count_q == 2'd1) && ld_cwq_pop_q));
   wire ld_cwq_tail_from_in = ld_norm_valid && !ld_cwq_head_from_in;
 
   // verilator lint_off UNUSEDSIGNAL
   // The checker asserts every push against this
-  wire ld_cwq_in_ready = (ld_cwq_count_q != LD_CWQ_DEPTH[LD_CWQ_AW:0]);
+  wire ld_cwq_in_ready = (ld_cwq_count_q != LD_CWQ_DEPTH[LD_CWQ_AW:0]) || ld_cwq_pop_q;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ld_cwq_valid = (ld_cwq_count_q != 2'd0);
@@ -660,11 +664,15 @@ module bz_pc_load (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ld_cwq_pop_q   <= 1'b0;
       ld_cwq_count_q <= 2'd0;
-    end else if (ld_norm_valid && !ld_cwq_out_ready) begin
-      ld_cwq_count_q <= ld_cwq_count_q + 2'd1;
-    end else if (ld_cwq_out_ready && !ld_norm_valid) begin
-      ld_cwq_count_q <= ld_cwq_count_q - 2'd1;
+    end else begin
+      ld_cwq_pop_q <= ld_cwq_out_ready;
+      if (ld_norm_valid && !ld_cwq_pop_q) begin
+        ld_cwq_count_q <= ld_cwq_count_q + 2'd1;
+      end else if (ld_cwq_pop_q && !ld_norm_valid) begin
+        ld_cwq_count_q <= ld_cwq_count_q - 2'd1;
+      end
     end
   end
 

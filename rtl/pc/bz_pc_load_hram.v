@@ -56,14 +56,26 @@ module bz_pc_load_hram (
   // either plane, which costs it one cycle in eight at most.
   assign ld_h_gnt = !hram_resv;
 
+  // The select and bank flops clear synchronously from a flop of this unit's
+  // own, so rst_n does not have to reach the macros within a cycle
+  reg hram_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hram_live_q <= 1'b0;
+    end else begin
+      hram_live_q <= 1'b1;
+    end
+  end
+
   // Read plane of each port, two cycles after its request
   reg hram_pow_pair_q;
   reg hram_ant_pair_q;
   reg [PC_NGRP-1:0] hram_pow_sel_q;
   reg [PC_NGRP-1:0] hram_ant_sel_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!hram_live_q) begin
       hram_pow_pair_q <= 1'b0;
       hram_ant_pair_q <= 1'b0;
       hram_pow_sel_q  <= {PC_NGRP{1'b0}};
@@ -73,6 +85,17 @@ module bz_pc_load_hram (
       hram_ant_pair_q <= ant_h_pair;
       hram_pow_sel_q  <= {PC_NGRP{hram_pow_pair_q}};
       hram_ant_sel_q  <= {PC_NGRP{hram_ant_pair_q}};
+    end
+  end
+
+  // Row written, registered at the macro inputs so that the data pins of
+  // both planes are driven by flops of their own and not by the row register
+  // that also feeds the Gram engine
+  reg [PC_HROW_W-1:0] hram_row_q;
+
+  always @(posedge clk) begin
+    if (hram_wr_go) begin
+      hram_row_q <= hram_wr_row;
     end
   end
 
@@ -91,10 +114,9 @@ module bz_pc_load_hram (
         (* keep *) reg bank_en_q;
         (* keep *) reg bank_we_q;
         (* keep *) reg [PC_HADDR_W-1:0] bank_addr_q;
-        reg [PC_HWORD_W-1:0] bank_wdata_q;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
+        always @(posedge clk) begin
+          if (!hram_live_q) begin
             bank_en_q <= 1'b0;
             bank_we_q <= 1'b0;
           end else begin
@@ -103,14 +125,8 @@ module bz_pc_load_hram (
           end
         end
 
-        // Each bank registers its slice of the row, so the macro data pins
-        // are driven by flops of their own beside them and not by the row
-        // register that also feeds the Gram engine
         always @(posedge clk) begin
           bank_addr_q <= plane_addr;
-          if (plane_wr) begin
-            bank_wdata_q <= hram_wr_row[gb*PC_HWORD_W+:PC_HWORD_W];
-          end
         end
 
         bz_ram_sp #(
@@ -122,7 +138,7 @@ module bz_pc_load_hram (
             .ram_en   (bank_en_q),
             .ram_we   (bank_we_q),
             .ram_addr (bank_addr_q),
-            .ram_wdata(bank_wdata_q),
+            .ram_wdata(hram_row_q[gb*PC_HWORD_W+:PC_HWORD_W]),
             .ram_rdata(hram_rdata[gp][gb*PC_HWORD_W+:PC_HWORD_W])
         );
       end

@@ -229,13 +229,11 @@ module bz_pc_load_tb;
       end
       if (s_chn_tvalid && !s_chn_tready && in_packet) stalls_mid <= stalls_mid + 1;
       // A first beat of the expected tag waits only for its descriptor or a
-      // pair, after the one cycle in which the loader looks at it once the
-      // beat before it has been worked off
-      first_wait_q <= s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
-          !u_dut.ld_in_valid_q && u_dut.ld_look_equal && ctl_desc_valid && u_dut.ld_free_any;
-      if (first_wait_q && s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_in_head &&
-          !u_dut.ld_in_valid_q && u_dut.ld_look_equal && ctl_desc_valid &&
-          u_dut.ld_free_any) begin
+      // pair, after the cycle in which the loader looks at it
+      first_wait_q <= s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_look &&
+          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any;
+      if (first_wait_q && s_chn_tvalid && !s_chn_tready && !in_packet && u_dut.ld_look &&
+          u_dut.ld_tag_equal && ctl_desc_valid && u_dut.ld_free_any) begin
         stalls_first <= stalls_first + 1;
       end
       if (!s_chn_tvalid || s_chn_tready) begin
