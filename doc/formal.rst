@@ -661,7 +661,7 @@ unit's reads of the H planes and A buffers were run on the RTL after its
 port timing fixes (registered stream ready, H plane grant from the row
 reservation, registered A buffer request), with smtbmc at 12 cycles. The
 framer's decision row and the row of the power unit's reads in a reserved
-cycle were run again, at 14 cycles, once the loader registered the channel
+cycle were run again, at 16 cycles, once the loader registered the channel
 beat. The plane fault needs two pairs in preparation, beyond 12 cycles, and
 was shown by the full banks task. The other rows date from the RTL before
 those fixes.

@@ -100,13 +100,14 @@ state, where the packet waits for the descriptor of ``T'``. The skip does not
 wait for that descriptor first, because with a full queue it could never be
 pushed.
 
-Every channel beat the loader takes goes into a beat register, and the
-framer works on it in the next cycle, so no input of the stream reaches the
-framer's decisions. The loader looks at the first beat of a packet on the
-port for one cycle before it takes or discards it, and it looks only once the
-beat before has left the beat register. A packet therefore costs one cycle
-more than its beats after an idle stream, and two when it directly follows
-the packet before. Inside a packet the stream runs at one beat a cycle.
+The channel stream's inputs go straight into registers. Every beat the
+loader takes goes into a beat register and the framer works on it in the
+next cycle, and TUSER and TLAST are registered in every cycle, so after a
+cycle in which a first beat waited they show that beat. The loader looks at
+such a beat for one cycle, with the beat register empty, and takes or
+discards it from the next cycle. A packet therefore costs two cycles more
+than its beats, after an idle stream as well as directly behind the packet
+before. Inside a packet the stream runs at one beat a cycle.
 ``s_chn_tready`` comes from registers. It counts the beat in the beat
 register, and the room it needs for a new subcarrier's token and C word
 leaves out the pops of the same cycle, because ``inv_c_ready`` must not
