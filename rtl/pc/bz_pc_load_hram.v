@@ -1,14 +1,14 @@
 // H planes of both pairs and their three ports. Each plane is eight one-port
 // banks, bank j holding antenna 8g + j of row (k, g). The loader writes a whole
-// row at once and reserves the plane a cycle ahead, the antennas unit reads
-// the plane in use and is always granted, and the power unit reads the plane
-// being prepared in any cycle without a reservation. The grant is offered
-// from the reservation alone, so it does not wait for a request. The two
-// readers never share a pair, because a pair is in use only after its
-// preparation has ended. Requests are decoded
-// into registers of each bank, because a request bit would otherwise drive
-// the pins of 40 macros, so a bank is accessed the cycle after the request
-// and its word reaches the port the cycle after that.
+// row at once and reserves the plane in the cycle of the write, the antennas
+// unit reads the plane in use and is always granted, and the power unit reads
+// the plane being prepared in any cycle without a reservation. The grant is
+// offered from the reservation alone, so it does not wait for a request. The
+// two readers never share a pair, because a pair is in use only after its
+// preparation has ended. Requests are decoded into registers of each bank,
+// because a request bit would otherwise drive the pins of 40 macros, so a bank
+// is accessed the cycle after the request and its word reaches the port the
+// cycle after that.
 module bz_pc_load_hram (
     clk,
     rst_n,
@@ -17,7 +17,6 @@ module bz_pc_load_hram (
     hram_wr_pair,
     hram_wr_addr,
     hram_wr_row,
-    hram_pow_blocked,
     pow_h_req,
     pow_h_pair,
     pow_h_addr,
@@ -40,7 +39,6 @@ module bz_pc_load_hram (
   input wire hram_wr_pair;
   input wire [PC_HADDR_W-1:0] hram_wr_addr;
   input wire [PC_HROW_W-1:0] hram_wr_row;
-  output wire hram_pow_blocked;
   input wire pow_h_req;
   input wire pow_h_pair;
   input wire [PC_HADDR_W-1:0] pow_h_addr;
@@ -57,7 +55,18 @@ module bz_pc_load_hram (
   // Power unit grant. A reservation holds back the power unit's read of
   // either plane, which costs it one cycle in eight at most.
   assign ld_h_gnt = !hram_resv;
-  assign hram_pow_blocked = pow_h_req && hram_resv;
+
+  // The select and bank flops clear synchronously from a flop of this unit's
+  // own, so rst_n does not have to reach the macros within a cycle
+  reg hram_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hram_live_q <= 1'b0;
+    end else begin
+      hram_live_q <= 1'b1;
+    end
+  end
 
   // Read plane of each port, two cycles after its request
   reg hram_pow_pair_q;
@@ -65,8 +74,8 @@ module bz_pc_load_hram (
   reg [PC_NGRP-1:0] hram_pow_sel_q;
   reg [PC_NGRP-1:0] hram_ant_sel_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!hram_live_q) begin
       hram_pow_pair_q <= 1'b0;
       hram_ant_pair_q <= 1'b0;
       hram_pow_sel_q  <= {PC_NGRP{1'b0}};
@@ -76,6 +85,17 @@ module bz_pc_load_hram (
       hram_ant_pair_q <= ant_h_pair;
       hram_pow_sel_q  <= {PC_NGRP{hram_pow_pair_q}};
       hram_ant_sel_q  <= {PC_NGRP{hram_ant_pair_q}};
+    end
+  end
+
+  // Row written, registered at the macro inputs so that the data pins of
+  // both planes are driven by flops of their own and not by the row register
+  // that also feeds the Gram engine
+  reg [PC_HROW_W-1:0] hram_row_q;
+
+  always @(posedge clk) begin
+    if (hram_wr_go) begin
+      hram_row_q <= hram_wr_row;
     end
   end
 
@@ -95,8 +115,8 @@ module bz_pc_load_hram (
         (* keep *) reg bank_we_q;
         (* keep *) reg [PC_HADDR_W-1:0] bank_addr_q;
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
+        always @(posedge clk) begin
+          if (!hram_live_q) begin
             bank_en_q <= 1'b0;
             bank_we_q <= 1'b0;
           end else begin
@@ -118,7 +138,7 @@ module bz_pc_load_hram (
             .ram_en   (bank_en_q),
             .ram_we   (bank_we_q),
             .ram_addr (bank_addr_q),
-            .ram_wdata(hram_wr_row[gb*PC_HWORD_W+:PC_HWORD_W]),
+            .ram_wdata(hram_row_q[gb*PC_HWORD_W+:PC_HWORD_W]),
             .ram_rdata(hram_rdata[gp][gb*PC_HWORD_W+:PC_HWORD_W])
         );
       end
