@@ -74,27 +74,23 @@ export SETUP_SLACK_MARGIN ?= 0
 
 # With 50 ps of hold uncertainty nearly every register of the distributed
 # normalize path needs a hold buffer (18,494 of its 18,571), more than the
-# flow's cap of 20 % of the cells, and the first layout stopped there and
-# routed 0.3 ps short. Its repair after the tree, and that of the channel
-# unit, which holds the same path, may add twice as many.
+# flow's cap of 20 % of the cells. Its repair after the tree, and that of the
+# channel unit, which holds the same path, may add twice as many.
 ifneq ($(filter bz_chan bz_chan_dnorm,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 40
 endif
 # Nearly every register of the combiner needs hold buffers, its 8,320 bits
-# of skew FIFO among them. Within the flow's 20 % it routed 1.9 ps short at
-# BC, and a cap of 40 % was reached after the tree, which stops the flow. A
-# margin of 45 ps only needs more: both repairs stopped at 20 % (25,647
-# buffers) and left 10.5 ps.
+# of skew FIFO among them, and its repair after the tree adds more than 40 %
+# of the cells (26,375 buffers), so it may add up to 80 %.
 ifeq ($(BZ_UNIT),bz_comb)
 export BZ_HOLD_BUFFER_PERCENT = 80
 endif
 
-# The estimator's IDFT and DFT units reached the flow's cap with the flops of
-# their eight transform lanes (48,953 and 51,766 hold buffers). The lanes'
-# delay lines of 16 words and more are register files, but the shorter lines
-# and the pipeline are still flops that nearly all need a buffer, and the
-# larger hold margin of both units adds to that, so their repair may add up to
-# 60 % of the cells.
+# The estimator's IDFT and DFT units hold eight transform lanes. Their delay
+# lines of 16 words and more are register files, but the shorter lines and
+# the pipeline are flops that nearly all need a hold buffer, and the larger
+# hold margin of both units adds to that (98,847 and 96,375 buffers), so their
+# repair may add up to 60 % of the cells.
 ifneq ($(filter bz_ce_idft bz_ce_dft,$(BZ_UNIT)),)
 export BZ_HOLD_BUFFER_PERCENT = 60
 endif
