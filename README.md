@@ -252,55 +252,58 @@ unplaced report does not. The report times the constraints as written.
 
 | Figure | Result |
 |---|---|
-| Worst setup slack at data pins, unplaced netlist | +36.9 ps, 0 failing of 283,507 endpoints |
-| Cells, registers | 1,399,275, 262,040 |
-| Area | 554,548 um2, of which about 350,000 um2 in macros |
+| Worst setup slack at data pins, unplaced netlist | +48.3 ps, 0 failing of 289,235 endpoints |
+| Cells, registers | 1,407,495, 266,834 |
+| Area | 556,450 um2, of which about 350,000 um2 in macros |
 | Memory macros | 180 |
 | SRAM in macros | 8,371,520 bits (8.37 Mbit): H^H planes 6,389,760, G buffers 909,312, sequencer buffers 704,512, transform delay lines and input buffer 266,240, LLR FIFO 101,696 |
 
-These figures are of the RTL at commit e3edafb, before the H^H read was
-registered at the channel unit's ports. `make synth-unit` gave every unit a
-positive data-pin setup slack on the release RTL (ctrl +185.7 ps, chan +82.3,
-mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0, comb +143.3).
-
-`make synth` was run again at commit 3df9d55, with the H^H read registered
-and the normalize path's rounding add split over two stages. It gave
-1,407,719 cells, 266,261 registers and 556,224 um2, and a worst data-pin setup
-slack of +110.9 ps with no failing endpoint of 287,733. On the final RTL of
-this release it gives 1,397,453 cells, 266,242 registers and 555,432 um2, and
-+61.0 ps with no failing endpoint of 288,605.
+These figures are of the final RTL (commit 18702fb, whose files of the
+central build are those of this release). `make synth-unit` gave every unit
+a positive data-pin setup slack on the RTL at commit e3edafb (ctrl +185.7 ps,
+chan +82.3, mf +65.2, seq +36.1, solver +27.9, xform +178.9, demap +92.0,
+comb +143.3). It was not run again on the final RTL, where the layouts below
+give each unit's figures.
 
 ### Layout, equivalence and gate level (RTL, outside CI)
 
 `make pnr-UNIT` synthesizes one unit and lays it out under the OpenROAD flow
 from one config (`syn/pnr/config.mk`) and the shared constraints, at the WC
 and BC corners at 480 MHz, and `scripts/pnr_check.py` fails the target on any
-miss or on a report section it cannot read. The central build is about 1.4
-million cells, so it is laid out unit by unit. The solver (about 720,000
-cells) is laid out by its front end, its first and last LDL columns (column
-0, `make pnr-sol_col`, and column 7, `make pnr-sol_col7`) and its back end,
-and the distributed build's normalize path as a part of the channel unit
-(`chan_dnorm`). The transform engine is laid out whole, with its input
+miss or on a report section it cannot read. `make pnr` lays out every unit of
+the table in turn, and fails if any one of them misses. The central build is
+about 1.4 million cells, so it is laid out unit by unit. The solver (about
+720,000 cells) is laid out by its parts: the front end, each of its eight LDL
+columns (column 0 as `make pnr-sol_col`, columns 1 to 7 as `make pnr-sol_col1`
+to `make pnr-sol_col7`, each in a wrapper in `syn/pnr/parts` that sets COL),
+the back end, and its own logic around them (`bz_sol_io`: the input stage,
+the three `bz_sol_hold` delay lines and the output stage, `make pnr-sol_io`).
+The distributed build's normalize path is laid out as a part of the channel
+unit (`chan_dnorm`). The transform engine is laid out whole, with its input
 buffer and output registers (`make pnr-xform`). DRC is the router's own
-check, and no KLayout DRC or LVS was run. `make equiv-UNIT` proves the routed netlist equal to the
-unit's RTL from reset, with registers matched freely and the RAM macros
-compared at their pins.
+check, and no KLayout DRC or LVS was run. `make equiv-UNIT` proves the
+routed netlist equal to the unit's RTL from reset, with registers matched
+freely and the RAM macros compared at their pins.
 
 Unit ports are timed against a virtual clock, `clk_port`, that stands for
 the neighbours' registers on the same balanced tree. The layout gives it the
 unit's own tree as source latency, the median clock arrival at the registers
 at WC. It sets the figure after clock tree synthesis, for the repair, and
 again on the routed tree for the sign-off figures (`syn/pnr/port_clock.tcl`),
-because the routed tree came out up to 120 ps faster than the first estimate.
+because the routed tree can be up to 120 ps faster than the first estimate.
 In register terms an input has 945 ps outside the unit and an output 1,240
 ps, so a driver (793 ps from its clock to the port) and a receiver (1,088 ps
 from the port to its register, setup and uncertainty included) that both meet
 their budgets leave 150 ps for the wire. `syn/bz.sdc` shows the arithmetic.
-The minimum delays cover the 50 ps hold uncertainty once per connection: an
-output must change no earlier than 30 ps after its own edge at BC, and an
-input may change 30 ps after the edge. With ports timed this way, hold repair
-keeps the flow's cap on buffers, except in the channel unit, its normalize
-path and the estimator's IDFT and DFT units (see the known issues).
+A path from an input port to an output port of a unit would have to fit both
+budgets, so no unit has one: every such connection has a register on one
+side. The minimum delays cover the 50 ps hold uncertainty once per
+connection: an output must change no earlier than 30 ps after its own edge at
+BC, and an input may change 30 ps after the edge. Hold repair keeps the
+flow's cap of 20 % buffers, except where nearly every register needs a hold
+buffer: the channel unit and its normalize path (40 %), the estimator's IDFT
+and DFT units (60 %) and the combiner (80 %), each with its reason in
+`syn/pnr/config.mk`.
 
 Every unit takes its reset from the synchronizer in its top, a flop on the
 clock, so a unit's `rst_n` is timed as the synchronous input it is, with the
@@ -318,41 +321,47 @@ otherwise look like a pass. A layout fails on a negative figure, on a pin
 without its check or on a missing figure, and a unit without such pins
 reads none.
 
-The table below lists the layouts of every unit of the three blocks with
-these constraints, all from the final RTL of this release. The RTL column
-names the commit each layout was made from, and no file of the unit changed
-after it. Every listed layout has every net routed, and every routed
-netlist was proved equal to its RTL by `make equiv-UNIT`, except where the
-Equivalence column says otherwise. Slacks are in ps and area includes the
-macros. A miss lists its failing paths, and the known issues give the
-reasons.
+The table below lists the layout of every unit of the three blocks with
+these constraints, each made by its `make pnr-UNIT` target. The RTL column
+names the commit the layout was made from, and no file of the unit changed
+after it. Every layout has every net routed and was proved equal to its RTL
+by `make equiv-UNIT` on the same routed netlist. Every unit passes except
+the precoder's loader, whose miss is listed in the known issues. Slacks are
+in ps and area includes the macros.
 
 | Unit | Target | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC / BC | Removal WC / BC | DRC | Equivalence | RTL | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ctrl | `make pnr-ctrl` | 8,492 | 1,089 | +143.3 | +28.8 | +580.7 | +23.0 | +878.4 / +949.8 | +51.8 / +51.2 | 0 | proved | a530438 | pass |
-| chan | `make pnr-chan` | 270,242 | 344,318 | -76.9 | +10.8 | +151.7 | +4.9 | +3.7 / +181.7 | +272.3 / +491.4 | 0 | proved | 92f1738 | misses setup: -76.9 ps at WC from `s_chn_tvalid` into the write enables of the input FIFO, and -6.5 ps between registers on the same enables (first attempt, see the known issues) |
-| mf | `make pnr-mf` | 224,684 | 28,424 | -280.6 | +38.7 | -215.7 | +13.3 | +597.8 / +716.0 | +48.1 / +139.7 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`ctrl_in_desc` to `mf_zb_take`, `ctrl_in_valid` to `s_ant_tready`, `seq_blk_ready` to `mf_blk_valid`), first layout of the unit |
-| seq | `make pnr-seq` | 108,922 | 42,741 | +160.0 | +21.1 | +379.9 | +15.0 | +406.0 / +502.3 | +267.5 / +351.2 | 0 | proved | 92f1738 | pass |
-| solver front end | `make pnr-sol_front` | 103,873 | 13,369 | +213.3 | +26.0 | +566.4 | +16.7 | +642.6 / +753.4 | +40.5 / +125.4 | 0 | proved | 92f1738 | pass |
-| solver column 0 | `make pnr-sol_col` | 172,341 | 21,335 | +109.6 | +45.7 | +324.9 | +14.7 | +109.6 / +324.9 | +91.8 / +239.3 | 0 | proved | 4094e8c | pass |
-| solver column 7 | `make pnr-sol_col7` | 82,875 | 10,232 | +185.5 | +53.2 | +422.3 | +13.1 | +241.0 / +422.3 | +86.3 / +211.5 | 0 | proved | 1a19c5f | pass (column RTL unchanged since its commit) |
-| solver back end | `make pnr-sol_back` | 98,465 | 13,162 | +253.5 | +26.3 | +652.6 | +16.8 | +714.8 / +824.5 | +69.2 / +104.9 | 0 | proved | 1a19c5f | pass (RTL unchanged since its commit) |
-| xform | `make pnr-xform` | 194,860 | 34,644 | +219.3 | +36.0 | +449.2 | +15.2 | +333.0 / +495.3 | +255.8 / +317.9 | 0 | proved | 4094e8c | pass, first layout of the whole engine |
-| demap | `make pnr-demap` | 83,582 | 15,597 | -353.1 | +37.3 | -255.1 | +17.0 | +501.1 / +711.1 | +116.9 / +137.6 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`xf_i_pt` to `dm_i_ready`, `dm_sb_wr_en` and `dm_sb_rd_en`) |
-| comb | `make pnr-comb` | 82,419 | 10,472 | -234.9 | +29.9 | -191.4 | +13.4 | +654.3 / +784.7 | +114.6 / +127.0 | 0 | proved | 92f1738 | misses setup only on paths from port to port (`seq_zb_free` to `comb_zb_take`, `seq_blk_ready` to `comb_blk_valid`, `ctrl_in_erased`) |
-| chan normalize path (distributed) | `make pnr-chan_dnorm` | 121,152 | 53,939 | +66.6 | +27.6 | +463.5 | +16.8 | +394.5 / +567.1 | +176.6 / +253.0 | 0 | proved | 92f1738 | pass (hold buffer cap 40 %) |
-| ce_ctrl | `make pnr-ce_ctrl` | 3,772 | 483 | +189.9 | +43.2 | +614.4 | +23.9 | +933.1 / +971.2 | +80.0 / +68.1 | 0 | proved | a530438 | pass |
-| ce_in | `make pnr-ce_in` | 43,315 | 60,135 | -222.3 | +32.2 | -185.5 | +13.3 | +704.7 / +726.5 | +218.5 / +270.3 | 0 | proved | a530438 | misses setup only on the path from port to port `ctrl_desc_valid` to `in_desc_pop` |
-| ce_idft | `make pnr-ce_idft` | 341,884 | 49,549 | -222.4 | -7.4 | -185.5 | -26.0 | +474.6 / +619.2 | +178.8 / +222.7 | 0 | proved | 85c1874 | misses: setup on the path from port to port `ctrl_stat_room` to `idft_tok_ready`, and hold on delay-line flops after the repair stopped at the flow's buffer cap (first attempt; the second, with the cap at 40 %, was lost when the disk filled) |
-| ce_noise | `make pnr-ce_noise` | 5,696 | 699 | +110.7 | +40.3 | +575.0 | +24.2 | +861.9 / +943.5 | +74.1 / +62.4 | 0 | proved | 85c1874 | pass |
-| ce_dft | `make pnr-ce_dft` | 348,253 | 103,723 | +248.8 | +13.6 | +478.4 | -5.9 | +386.6 / +541.3 | +259.4 / +325.1 | 0 | proved | 85c1874 | misses hold by 5.9 ps at BC on delay-line flops after the repair stopped at the flow's buffer cap (first attempt; the second, with the cap at 40 %, had not finished at the deadline) |
-| ce_out | `make pnr-ce_out` | 14,336 | 220,908 | +270.8 | +57.8 | +429.3 | +11.9 | +331.8 / +480.2 | +88.7 / +287.6 | 0 | proved | 85c1874 | pass (hold margin 45 ps) |
-| pc_ctrl | `make pnr-pc_ctrl` | 16,178 | 2,203 | +149.0 | +32.1 | +597.8 | +20.1 | +677.8 / +845.5 | +79.7 / +72.3 | 0 | proved | a530438 | pass |
-| pc_load | `make pnr-pc_load` | 206,659 | 296,963 | -246.1 | +31.3 | +186.3 | -6.7 | +127.3 / +283.4 | +351.2 / +465.6 | 0 | proved | a530438 | misses: setup on `ld_c_word` from the C-word FIFO's read pointer (an output path) and on `s_chn_tuser` into the fill flags, hold at BC into the H plane macros (first attempt with these constraints) |
-| pc_inv | `make pnr-pc_inv` | 313,056 | 65,346 | +222.6 | +60.2 | +474.8 | +8.6 | +281.4 / +528.2 | +190.0 / +254.5 | 0 | proved | 92f1738 | pass, first layout of the final RTL |
-| pc_pow | `make pnr-pc_pow` | 289,179 | 38,649 | +255.5 | +15.8 | +711.5 | +8.3 | +700.9 / +773.9 | +30.4 / +120.5 | 0 | proved | 92f1738 | pass |
-| pc_sym | `make pnr-pc_sym` | 80,086 | 10,354 | +240.9 | +55.7 | +610.8 | +17.8 | +746.4 / +842.3 | +99.8 / +115.4 | 0 | proved | 92f1738 | pass |
-| pc_ant | `make pnr-pc_ant` | 216,686 | 29,353 | +230.3 | +7.2 | +618.9 | +17.6 | +486.5 / +673.5 | +96.6 / +150.0 | 0 | proved | 85c1874 | pass |
+| ctrl | `make pnr-ctrl` | 8,492 | 1,089 | +143.3 | +28.8 | +580.7 | +23.0 | +878.4 / +949.8 | +51.8 / +51.2 | 0 | proved | 18702fb | pass |
+| chan | `make pnr-chan` | 263,683 | 343,924 | +25.5 | +55.0 | +248.2 | +9.3 | +164.6 / +298.5 | +360.4 / +465.7 | 0 | proved | 7b0c154 | pass |
+| mf | `make pnr-mf` | 225,317 | 28,341 | +174.6 | +30.3 | +507.8 | +13.9 | +662.4 / +768.0 | +53.4 / +120.5 | 0 | proved | 847e086 | pass |
+| seq | `make pnr-seq` | 110,432 | 42,825 | +146.4 | +23.2 | +381.5 | +6.8 | +329.1 / +477.0 | +267.3 / +351.8 | 0 | proved | 25377a0 | pass |
+| solver front end | `make pnr-sol_front` | 103,873 | 13,369 | +213.3 | +26.0 | +566.4 | +16.7 | +642.6 / +753.4 | +40.5 / +125.4 | 0 | proved | 1e3d0f3 | pass |
+| solver column 0 | `make pnr-sol_col` | 172,341 | 21,335 | +109.6 | +45.7 | +324.9 | +14.7 | +109.6 / +324.9 | +91.8 / +239.3 | 0 | proved | 1e3d0f3 | pass |
+| solver column 1 | `make pnr-sol_col1` | 173,010 | 21,598 | +129.2 | +56.7 | +384.7 | +13.4 | +242.5 / +420.7 | +133.3 / +256.5 | 0 | proved | 1e3d0f3 | pass |
+| solver column 2 | `make pnr-sol_col2` | 165,479 | 20,654 | +111.3 | +28.2 | +386.9 | +16.1 | +256.8 / +399.9 | +110.4 / +259.2 | 0 | proved | 1e3d0f3 | pass |
+| solver column 3 | `make pnr-sol_col3` | 161,810 | 20,077 | +140.4 | +21.2 | +417.7 | +9.6 | +305.0 / +452.0 | +28.0 / +191.6 | 0 | proved | 1e3d0f3 | pass |
+| solver column 4 | `make pnr-sol_col4` | 147,338 | 18,343 | +164.8 | +30.0 | +403.5 | +7.7 | +453.9 / +530.2 | +77.2 / +228.5 | 0 | proved | 1e3d0f3 | pass |
+| solver column 5 | `make pnr-sol_col5` | 132,433 | 16,373 | +146.9 | +22.3 | +423.5 | +16.5 | +254.6 / +458.9 | +85.9 / +202.1 | 0 | proved | 1e3d0f3 | pass |
+| solver column 6 | `make pnr-sol_col6` | 122,940 | 15,106 | +137.7 | +43.4 | +373.1 | +19.9 | +170.1 / +373.1 | +423.2 / +420.0 | 0 | proved | 1e3d0f3 | pass |
+| solver column 7 | `make pnr-sol_col7` | 82,875 | 10,232 | +185.5 | +53.2 | +422.3 | +13.1 | +241.0 / +422.3 | +86.3 / +211.5 | 0 | proved | 1e3d0f3 | pass |
+| solver back end | `make pnr-sol_back` | 98,465 | 13,162 | +253.5 | +26.3 | +652.6 | +16.8 | +714.8 / +824.5 | +69.2 / +104.9 | 0 | proved | 1e3d0f3 | pass |
+| solver's own logic | `make pnr-sol_io` | 25,244 | 3,000 | +60.7 | +37.7 | +522.8 | +23.5 | +673.0 / +817.4 | +87.0 / +91.9 | 0 | proved | 1e3d0f3 | pass |
+| xform | `make pnr-xform` | 194,860 | 34,644 | +219.3 | +36.0 | +449.2 | +15.2 | +333.0 / +495.3 | +255.8 / +317.9 | 0 | proved | 18702fb | pass |
+| demap | `make pnr-demap` | 87,926 | 16,175 | +105.4 | +34.5 | +511.0 | +11.7 | +486.8 / +693.0 | +123.4 / +146.8 | 0 | proved | 137ee11 | pass |
+| comb | `make pnr-comb` | 82,685 | 10,502 | +447.3 | +43.5 | +699.1 | +18.3 | +740.5 / +840.2 | +113.8 / +124.9 | 0 | proved | 9eb9dee | pass |
+| chan normalize path (distributed) | `make pnr-chan_dnorm` | 121,152 | 53,939 | +66.6 | +27.6 | +463.5 | +16.8 | +394.5 / +567.1 | +176.6 / +253.0 | 0 | proved | 18702fb | pass |
+| ce_ctrl | `make pnr-ce_ctrl` | 3,772 | 483 | +189.9 | +43.2 | +614.4 | +23.9 | +933.1 / +971.2 | +80.0 / +68.1 | 0 | proved | 18702fb | pass |
+| ce_in | `make pnr-ce_in` | 42,945 | 60,082 | +270.4 | +32.3 | +529.3 | +16.6 | +678.4 / +711.3 | +204.5 / +267.1 | 0 | proved | ca3b24f | pass |
+| ce_idft | `make pnr-ce_idft` | 302,554 | 47,199 | +224.7 | +49.1 | +574.6 | +24.9 | +312.0 / +574.6 | +205.6 / +228.5 | 0 | proved | ca3b24f | pass |
+| ce_noise | `make pnr-ce_noise` | 5,696 | 699 | +110.7 | +40.3 | +575.0 | +24.2 | +861.9 / +943.5 | +74.1 / +62.4 | 0 | proved | 18702fb | pass |
+| ce_dft | `make pnr-ce_dft` | 302,594 | 102,196 | +236.0 | +49.3 | +494.7 | +29.8 | +382.2 / +502.9 | +229.5 / +300.8 | 0 | proved | ca3b24f | pass |
+| ce_out | `make pnr-ce_out` | 14,336 | 220,908 | +270.8 | +57.8 | +429.3 | +11.9 | +331.8 / +480.2 | +88.7 / +287.6 | 0 | proved | 18702fb | pass |
+| pc_ctrl | `make pnr-pc_ctrl` | 16,178 | 2,203 | +149.0 | +32.1 | +597.8 | +20.1 | +677.8 / +845.5 | +79.7 / +72.3 | 0 | proved | 18702fb | pass |
+| pc_load | `make pnr-pc_load` | 214,599 | 298,221 | -27.0 | +67.6 | +273.8 | -6.8 | +22.3 / +273.8 | +447.7 / +494.1 | 0 | proved | 55c3e18 | misses: setup slack -27.0 ps at WC; hold slack -6.8 ps at BC (known issues) |
+| pc_inv | `make pnr-pc_inv` | 313,056 | 65,346 | +222.6 | +60.2 | +474.8 | +8.6 | +281.4 / +528.2 | +190.0 / +254.5 | 0 | proved | 18702fb | pass |
+| pc_pow | `make pnr-pc_pow` | 289,179 | 38,649 | +255.5 | +15.8 | +711.5 | +8.3 | +700.9 / +773.9 | +30.4 / +120.5 | 0 | proved | 18702fb | pass |
+| pc_sym | `make pnr-pc_sym` | 80,086 | 10,354 | +240.9 | +55.7 | +610.8 | +17.8 | +746.4 / +842.3 | +99.8 / +115.4 | 0 | proved | 18702fb | pass |
+| pc_ant | `make pnr-pc_ant` | 216,686 | 29,353 | +230.3 | +7.2 | +618.9 | +17.6 | +486.5 / +673.5 | +96.6 / +150.0 | 0 | proved | 18702fb | pass |
 
 The sequencer and the transform engine route because the layout reads copies
 of the two register-file macro views with their M4 blockage over the whole
@@ -362,50 +371,39 @@ the router put vias and left about 100 violations a macro. Both units also
 keep a 10 um macro halo at 30 % utilization.
 
 `make budget-check` reads the routed units' port reports and times every
-connection between units in `bz_central_top`, `bz_distributed_top` and
-`bz_ce_top`, through the solver's parts to the ports of the instance. Each
+connection between units in `bz_central_top`, `bz_distributed_top`,
+`bz_ce_top` and `bz_pc_top`, and inside the solver between its parts. Each
 side is a delay measured from its own register's clock in its own layout, so
 the launch and capture latencies of the two layouts drop out, as they do on
-a balanced top-level tree.
-
-The solver's columns do not all hold the same logic. A column with rows below
-its pivot (0 to 6) scales its part of L and updates the trailing sums, and a
-column with columns before it (1 to 7) squares L^-1 and sums the gamma terms.
-Column 0 has only the first kind and column 7 only the second, so each of
-the two is laid out and times its own column. A port of columns 1 to 6 is
-timed by every layout whose column has logic of the same kind at that port,
-with the longer delay, and the check prints which layout times which column.
+a balanced top-level tree. Each solver column is timed from its own layout.
 A connection whose receiving port has no timed path behind it fails, because
-the logic there is untimed. A driving port without a timed path is a
+the logic there would be untimed. A driving port without a timed path is a
 constant and is only noted.
 
-On the layouts of the table `make budget-check` timed 287 connections of
-the four tops, and every one leaves at least 150 ps for the wire: the least
-is 463.1 ps (`seq.seq_g_rd_en` to `chan.seq_g_rd_en`). The connection that
-was worst with the old constraints, `fr_p_s8` of the solver's front end to
-the column's `col_p_in`, leaves 861.7 ps. The check still fails, on 77
-connections: 27 have a path through a unit from port to port (mf 7, demap
-11, comb 5, ce_in 2, ce_idft 2), 45 touch the solver's own logic around its
-parts (its input stage, the three `bz_sol_hold` delay lines and its output
-stage), which has no layout, and 5 end at a receiving port with no timed
-path behind it (see the known issues).
+On the layouts of the table `make budget-check` timed 348 connections of the
+four tops and between the solver's parts, and every one leaves at least 150
+ps for the wire: the least is 559.5 ps (`sol_back.bk_t_out` to
+`sol_io.sol_t_s`). No connection runs through a unit from port to port. The
+check still fails, on 5 connections whose receiving port has no timed path
+behind it (see the known issues).
 
 `make gl` runs the synthesized netlists of the three blocks in the simulator
-with the PDK's cell models, on the final RTL of this release. Each is made by
-`make synth`, `make synth-estimator` or `make synth-precoder` at the slow
-corner, and each run starts from X with rst_n low. Every reset run checks
-that every TVALID and TREADY, PREADY, PSLVERR and the interrupt are known
-for 400 cycles after the release, and every smoke run matches its model.
+with the PDK's cell models. Each is made by `make synth`, `make
+synth-estimator` or `make synth-precoder` at the slow corner, and each run
+starts from X with rst_n low. Every reset run checks that every TVALID and
+TREADY, PREADY, PSLVERR and the interrupt are known for 400 cycles after the
+release, and every smoke run matches its model.
 
-| Netlist | Cells | Data-pin setup slack | Reset from X | Smoke case |
-|---|---|---|---|---|
-| `bz_central_top` (`make synth`) | 1,397,453 | +61.0 ps, 0 of 288,605 failing | `gl-reset` pass | `gl-smoke` pass (`smoke`, two N = 64 blocks) |
-| `bz_ce_top` (`make synth-estimator`) | 507,811 | +68.3 ps, 0 of 128,367 failing | `gl-ce-reset` pass | `gl-ce-smoke` pass (one slot at N = 64, 4,096 channel beats) |
-| `bz_pc_top` (`make synth-precoder`) | 803,383 | +34.8 ps, 0 of 158,368 failing | `gl-pc-reset` pass | `gl-pc-smoke` pass (`dv/gl/pc_smoke.json`, one slot, one block) |
+| Netlist | RTL | Cells | Data-pin setup slack | Reset from X | Smoke case |
+|---|---|---|---|---|---|
+| `bz_central_top` (`make synth`) | 18702fb | 1,407,495 | +48.3 ps, 0 of 289,235 failing | `gl-reset` pass | `gl-smoke` pass (`smoke`, two N = 64 blocks) |
+| `bz_ce_top` (`make synth-estimator`) | cc87a1f | 440,338 | +79.9 ps, 0 of 99,923 failing | `gl-ce-reset` pass | `gl-ce-smoke` pass (one slot at N = 64, 4,096 channel beats) |
+| `bz_pc_top` (`make synth-precoder`) | 3ff6cb6 | 811,213 | +35.9 ps, 0 of 160,059 failing | `gl-pc-reset` pass | `gl-pc-smoke` pass (`dv/gl/pc_smoke.json`, one slot, one block) |
 
-`make sdc-check` read the constraints cleanly on the estimator's netlist, where
-the reset exception at the top matches the synchronizer's first flop
-(`u_rst_sync.rst_meta_q`) and nothing else.
+`make sdc-check` read the constraints cleanly on the central netlist of
+`make synth` (commit 18702fb). On the estimator's netlist of an earlier
+release it showed that the reset exception at the top matches the
+synchronizer's first flop (`u_rst_sync.rst_meta_q`) and nothing else.
 
 ## Channel estimator
 
@@ -517,14 +515,14 @@ Closure (RTL):
 | `make formal-ce` | eight SymbiYosys tasks, all full proofs, unit by unit with the neighbours as constrained free inputs: the descriptor queue and the status FIFO lose, duplicate and reorder nothing, queued descriptors stay within their field limits, no memory has two owner slots, and no one-port bank sees a read and a write in one cycle. Every property also runs as concurrent SVA in the simulator (doc/formal.rst) |
 | `make mutants-estimator` | 30 deliberate test bugs of dv/mutants/ce_mutants.tsv (15 in control logic): 28 killed by their tests, 2 waived with reasons (dv/mutants/ce_waivers.txt) |
 
-Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
-detector's libraries, macros and constraints): the whole estimator has
-510,440 cells, 118,588 registers and 406,806 um2 with 96 fakeram7_2048x39 and
-32 register-file macros (5.2 Mbit of SRAM), and a worst data-pin setup slack
-of +100.9 ps with no failing endpoint. On the final RTL of this release,
-with the control flags reset and the port flops, `make synth-estimator`
-gives 507,811 cells, 118,589 registers and +68.3 ps with no failing
-endpoint of 128,367. Its units, each on its own, before those changes:
+Synthesis (RTL, slow corner, 480 MHz, data pins only, the detector's
+libraries, macros and constraints): on the final RTL `make synth-estimator`
+gives 440,338 cells, 87,679 registers and 404,398 um2, with 96
+fakeram7_2048x39 and 64 register-file macros (the transform lanes' delay
+lines of 16 words and more), and a worst data-pin setup slack of +79.9 ps
+with no failing endpoint of 99,923. Its units, each on its own with
+`make synth-unit`, on an earlier RTL that kept the delay lines of 16 and 32
+words in flops:
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
@@ -691,8 +689,8 @@ Synthesis (RTL, slow corner, `make synth-unit`, 480 MHz, data pins only, the
 detector's libraries, macros and constraints), on the RTL before the
 control flags took their reset: every unit and the whole block meet with no
 failing endpoint. On the final RTL of this release `make synth-precoder`
-gives 803,383 cells, 146,636 registers and +34.8 ps with no failing endpoint
-of 158,368.
+gives 811,213 cells, 148,367 registers and +35.9 ps with no failing endpoint
+of 160,059.
 
 | Unit | Cells | Registers | Memory macros | Worst setup slack (ps) |
 |---|---|---|---|---|
@@ -705,10 +703,7 @@ of 158,368.
 | bz_pc_ant | 180,123 | 28,360 | none | +120.0 |
 
 SRAM: 6,995,968 bits (7.00 Mbit, limit 7.5 Mbit), 6,389,760 in the two H
-planes and 606,208 in the A buffers and the inverse's stores. Before the
-port-path fixes (RTL 513db15) ctrl, load, inv and sym each failed only on
-paths from an input port to an output port (-364.1 to -261.8 ps), and the
-fixes registered one side of each.
+planes and 606,208 in the A buffers and the inverse's stores.
 
 Layout (RTL, outside CI): `make pnr-pc_UNIT` lays out each precoder unit
 with the shared config and constraints, and `make equiv-pc_UNIT` proves the
@@ -727,22 +722,19 @@ of the precoder's netlist are in the detector's layout section, and
 | Solver area above the plan | 433 multipliers against about 290, because the shared schedule lands eight critical updates of a column in two phases. |
 | RAM wrapper read hold | The wrappers keep the last read word in flops (about 10,700), because the macros change their output on write and idle cycles. |
 | Combiner progress check is bounded | `make formal` task `bz_comb@progress` is a bounded check at depth 40 with LATE_TIMEOUT 0 to 3. The 18N + 1 fallback of the lateness timer is checked in simulation only (`dist_discard_hold`, `dist_three_absent_flush`). |
-| Paths through a unit from port to port | A path from an input port to an output port has to fit both port budgets (945 + 1,240 ps of the 2,033 ps left after uncertainty), so it cannot meet them, and `make budget-check` fails its connections. In each of these units every path between registers meets. `make pnr-mf`: `ctrl_in_desc` to `mf_zb_take`, `ctrl_in_valid` to `s_ant_tready` and `seq_blk_ready` to `mf_blk_valid`, -280.6 ps. `make pnr-demap`: `xf_i_pt` to `dm_i_ready`, `dm_sb_wr_en`, `dm_sb_rd_en` and `dm_sb_rd_hdl`, -353.1 ps. `make pnr-comb`: `seq_zb_free` to `comb_zb_take` and `seq_blk_ready` to `comb_blk_valid`, -234.9 ps. `make pnr-ce_in`: `ctrl_desc_valid` to `in_desc_pop`, -222.3 ps. `make pnr-ce_idft`: `ctrl_stat_room` to `idft_tok_ready`, -222.4 ps. Each needs a register on one side in the RTL, as the APB responses and the precoder's stream ports have, and none was added, because the work on these units was limited to the reset and stream faults. |
 | Port clock at one latency for both corners | The port clock has one source latency, the unit's tree at WC. At BC the tree takes about half as long, so the layout widens the output minimum delay by the difference, and inputs are checked for hold at BC with that difference (40 to 380 ps) to spare. Input hold is therefore checked at WC only. The figure is the median over the registers, so in a unit with a wide tree (seq: 363 to 581 ps after clock tree synthesis) a register far from the median is timed at its ports against a clock up to 100 ps away from its own. |
-| Hold repair at the flow's cap | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree stops at the flow's cap of 20 % of the cells. The channel unit, its normalize path and the estimator's IDFT and DFT units are repaired with a cap of 40 % (`syn/pnr/config.mk`). `make pnr-ce_idft` and `make pnr-ce_dft` reached the common cap in their first layouts (48,953 and 51,766 buffers) and missed hold by 26.0 and 5.9 ps at BC on their delay-line flops. |
-| Unit budgets with connections left untimed | `make budget-check` on the layouts of the table: 287 connections timed, each with at least 150 ps for the wire (the least 463.1 ps). It fails because 27 connections run through a unit from port to port, 45 touch the solver's own logic around its parts (input stage, `bz_sol_hold` delay lines, output stage), which has no layout, and 5 end at a receiving port with no timed path behind it. |
-| Channel unit layout | `make pnr-chan`, first layout with the timed reset (270,242 cells): hold now meets at both corners with the 40 % cap (+4.9 ps at BC), and recovery meets by 3.7 ps at WC, but setup misses by 76.9 ps at WC from the input `s_chn_tvalid` into the write enables of the channel input FIFO, whose two 261-bit entries the port's 1,088 ps cannot reach, and by 6.5 ps between registers at WC on the same enables from `chan_state_q`, where the hold repair put 14 buffers on the path. The FIFO needs the beat and its valid registered at the unit's edge, an RTL change that was not made. No second attempt was made in the time. |
-| Units without a layout of the final RTL | Every unit has a layout of the final RTL except the solver's own logic around its parts and columns 1 to 6 (see above). `make pnr-ce_dft` was started a second time with the 40 % cap and had not finished at the deadline, so its row is its first attempt. The second attempt of `make pnr-ce_idft` was lost when the disk filled during the run. |
+| Hold buffers on a third of some units | With 50 ps of hold uncertainty nearly every register needs a hold buffer, and the repair after the clock tree adds more than the flow's cap of 20 % of the cells in some units, so `syn/pnr/config.mk` raises the cap for them: the channel unit and its normalize path 40 %, the estimator's IDFT and DFT units 60 % (98,847 and 96,375 hold buffers in `make pnr-ce_idft` and `make pnr-ce_dft`, about a third of their cells) and the combiner 80 % (26,375 after the tree in `make pnr-comb`). The buffers cost area and power that a smaller hold uncertainty would save. |
+| Unit budgets with connections left untimed | `make budget-check` on the layouts of the table: 348 connections timed, each with at least 150 ps for the wire (the least 559.5 ps). It fails on 5 connections whose receiving port has no timed path behind it (see Untimed receiving ports). |
 | Estimator laid out by units only | The estimator's units were not laid out together, so the wiring between them is timed only by `make budget-check` from the units' port reports. |
 | Precoder commits placed by reruns | A limit commit in the exact cycle a beta step starts needs the step's first cycle, which no port shows, so the testbench watches the top's `pow_beta_busy` wire and `make test-pc-top` reruns `limits_commit` (up to four runs, three as measured) until every commit lands where the case aims it. Only the last run is judged. |
 | Precoder proofs at one size with assumed neighbours | The loader and antennas proofs of `make formal-pc` run at N = 64, and they assume the neighbours' documented rules (the power unit ends a slot only after its closing token, the symbols unit releases in order and reads only a prepared pair). The power and symbols units themselves are not proved. Every assumption except reset and N = 64 is asserted in every top-level run. Four properties (`a_p_first_tok`, `a_p_prep_idle`, `a_p_loading_use`, `a_o_pop_owed`) have not been shown to fail on a planted fault, and the older fault rows of doc/formal.rst date from the RTL before the precoder's port-path fixes. |
 | Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
 | Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
-| Precoder loader misses setup and hold | `make pnr-pc_load`, first attempt with the timed reset: setup -246.1 ps at WC from the C-word FIFO's read pointer (`u_cwq.rd_ptr_q`) through its read multiplexer to the output `ld_c_word`, which has 793 ps from its clock to the port, and -66.7 ps from `s_chn_tuser` through the tag compare into the fill flags. Hold misses by 6.7 ps at BC into the H plane macros (50 ps hold time) with the 45 ps repair margin. The output needs the FIFO's word from a register and the input a register at the unit's edge, both RTL changes that were not made. |
+| Precoder loader misses setup and hold | `make pnr-pc_load` on the final RTL (55c3e18, second attempt after the stream inputs, the C word and the H plane write data were registered): setup -27.0 ps at WC on one path, from `ctl_desc_valid` through the skip decision into `ld_rec_q`, where the hold repair put about 24 buffers (about 600 ps) on the register's D pin, and hold -6.8 ps at BC from the registered row `u_hram.hram_row_q` into the data pins of the H plane macros (50 ps hold time), where the hold repair stopped at the flow's cap of 20 % (40,715 of 40,973 buffers). The routed netlist is proved equal to its RTL. The skip needs the descriptor's valid from a register, and the unit a larger buffer cap once that path is off the port, a change of RTL and a layout that were not made. |
+| Demapper's wait for late scalars not reached by the tests | The demapper takes a block's first sample before its scalars are known to be ready and holds it in its first stage until they are. No run of `make test` has scalars late, so that wait is reached only by a run with a temporary bind that held `seq_ctx_rdy` low around first samples (three cases, 5 to 13 waits each, bit-exact with the checkers on), which is not in the repository. |
 | H^H held in two planes, 6.3 Mbit against 3.1 Mbit | The central build holds two H^H planes of eight banks of 2,048 x 192 bits, 6,291,456 bits of H^H in 80 fakeram7_2048x39 macros (6,389,760 bits of macro capacity, about 271,000 um2), where the requirements give 3.1 Mbit, one plane. The second plane, 40 macros and about 135,500 um2, lets the next slot's channel load while the last blocks of the slot before still pass the matched filter, so the channel stream is held only until the slot two before has cleared it. With one plane the load would start only after the previous slot's last block, and at N = 256 it takes 16,404 cycles, about 3.6 block periods in which the antenna stream would be held at every slot boundary, against the target of no input backpressure over back-to-back slots. One plane at line rate needs the loader to write each subcarrier's H^H right behind the matched filter's last read of it, which was not built. |
-| Solver columns 1 to 6 not laid out | Columns 1 to 6 hold both the row-update logic of column 0 and the gamma and squaring logic of column 7. Their ports are timed by `make budget-check` from the two laid-out columns, taking the longer delay, but their own placement, with both kinds in one die, was not laid out. |
 | Reset wiring at the tops | The reset of every unit comes from the synchronizer at its top, which has no layout, so the reset tree between them is covered only by the 945 ps input delay of each unit, and `make budget-check` leaves `rst_n` out. In `make pnr-sol_col` the reset reaches its flops through a chain of 34 buffers and meets recovery by 109.6 ps at WC. |
-| Untimed receiving ports | `make budget-check` fails five connections whose receiving port has no timed path behind it: `pc_ctrl.ctl_desc_level` into `pc_load`, which the loader no longer reads since its skip starts at once, `demap.dm_d_c`, `dm_d_last` and `dm_d_n` into `xform`, and `xform.xf_xb_last` into `seq`. Each port is read by no register in its layout. |
+| Untimed receiving ports | `make budget-check` fails five connections whose receiving port has no timed path behind it: `demap.dm_d_c`, `dm_d_last` and `dm_d_n` and the solver's `sol_e_last` into `xform`, and `xform.xf_xb_last` into `seq`. Each port is read by no register in its layout, and the bound checkers read them at the unit's ports. |
 | No chained run resets one block alone | Every block's reset run checks its own ports with the monitor, and the running neighbour's safety rests on that property. No chained run resets the estimator alone while it feeds the detector or the precoder, or the other way round, because the chained testbenches share one reset and their models do not follow a slot cut by a lone reset. |
 | Short power-up runs pass on both sides of the flag resets | The estimator's short power-up runs failed on 13 of 16 starting states before its DFT flags took the reset and pass now. The same runs of the detector and the precoder passed both before and after their control flags took the reset, so no run shows that any of those flags mattered. |
 | No full-chip layout | The layout is unit by unit, and the top-level wiring between units was not laid out or timed after placement. |
