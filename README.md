@@ -655,8 +655,8 @@ and counter against the model.
 
 The run with N growing and shrinking between slots (`perf/n_change`) loses
 nothing, and every slot switch stays within the interface's stated gap:
-64 to 256 waited 10,378 cycles (bound 11,128), 128 to 256 3,101 (bound
-4,378), 64 to 128 2,186 (bound 2,936), and every switch that the interface
+64 to 256 waited 10,383 cycles (bound 11,128), 128 to 256 3,101 (bound
+4,378), 64 to 128 2,191 (bound 2,936), and every switch that the interface
 allows to be gapless waited 0 cycles.
 
 Bit-exact agreement (RTL): `make test-pc-top` runs 33 cases (59 runs) from a
