@@ -730,7 +730,7 @@ of the precoder's netlist are in the detector's layout section, and
 | Precoder proofs at one size with assumed neighbours | The loader and antennas proofs of `make formal-pc` run at N = 64, and they assume the neighbours' documented rules (the power unit ends a slot only after its closing token, the symbols unit releases in order and reads only a prepared pair). The power and symbols units themselves are not proved. Every assumption except reset and N = 64 is asserted in every top-level run. Four properties (`a_p_first_tok`, `a_p_prep_idle`, `a_p_loading_use`, `a_o_pop_owed`) have not been shown to fail on a planted fault, and the older fault rows of doc/formal.rst date from the RTL before the precoder's port-path fixes. |
 | Precoder mutant proofs name synthesized flip-flops | The equivalence proofs of P12, P18, P24 and P25 name flip-flops as synthesis derives them, so an RTL edit near them can rename one, and the proof then fails until the name is looked up again. |
 | Precoder channel stream during a beta step | The power unit has one set of accumulators, so while it runs a slot's beta step (about 270 cycles) the inverse takes no new subcarrier, and a channel packet that directly follows the slot before sees `s_chn_tready` low for up to about 300 cycles. The interface states this, and no line-rate target is affected. |
-| Precoder loader misses setup and hold | `make pnr-pc_load` on the final RTL (55c3e18, second attempt after the stream inputs, the C word and the H plane write data were registered): setup -27.0 ps at WC on one path, from `ctl_desc_valid` through the skip decision into `ld_rec_q`, where the hold repair put about 24 buffers (about 600 ps) on the register's D pin, and hold -6.8 ps at BC from the registered row `u_hram.hram_row_q` into the data pins of the H plane macros (50 ps hold time), where the hold repair stopped at the flow's cap of 20 % (40,715 of 40,973 buffers). The routed netlist is proved equal to its RTL. The skip needs the descriptor's valid from a register, and the unit a larger buffer cap once that path is off the port, a change of RTL and a layout that were not made. |
+| Precoder loader misses setup and hold | `make pnr-pc_load` on the final RTL (55c3e18, second attempt after the stream inputs, the C word and the H plane write data were registered): setup -27.0 ps at WC on one path, from `ctl_desc_valid` through the skip decision into `ld_rec_q`, where the hold repair put about 24 buffers (about 600 ps) on the register's D pin, and hold -6.8 ps at BC from the registered row `u_hram.hram_row_q` into the data pins of the H plane macros (50 ps hold time), where the hold repair stopped at the flow's cap of 20 % (40,715 of 40,973 buffers). The routed netlist is proved equal to its RTL. A third run of the same RTL with the cap raised to 40 % for this unit met setup (+33.8 ps at WC) but missed hold at BC by 10.8 ps on the same macro pins, so the cap was left as it was. The hold miss needs delay between the row register and the macro pins that the repair does not add, and the setup path the descriptor's valid from a register, changes of RTL and layouts that were not made. |
 | Demapper's wait for late scalars not reached by the tests | The demapper takes a block's first sample before its scalars are known to be ready and holds it in its first stage until they are. No run of `make test` has scalars late, so that wait is reached only by a run with a temporary bind that held `seq_ctx_rdy` low around first samples (three cases, 5 to 13 waits each, bit-exact with the checkers on), which is not in the repository. |
 | H^H held in two planes, 6.3 Mbit against 3.1 Mbit | The central build holds two H^H planes of eight banks of 2,048 x 192 bits, 6,291,456 bits of H^H in 80 fakeram7_2048x39 macros (6,389,760 bits of macro capacity, about 271,000 um2), where the requirements give 3.1 Mbit, one plane. The second plane, 40 macros and about 135,500 um2, lets the next slot's channel load while the last blocks of the slot before still pass the matched filter, so the channel stream is held only until the slot two before has cleared it. With one plane the load would start only after the previous slot's last block, and at N = 256 it takes 16,404 cycles, about 3.6 block periods in which the antenna stream would be held at every slot boundary, against the target of no input backpressure over back-to-back slots. One plane at line rate needs the loader to write each subcarrier's H^H right behind the matched filter's last read of it, which was not built. |
 | Reset wiring at the tops | The reset of every unit comes from the synchronizer at its top, which has no layout, so the reset tree between them is covered only by the 945 ps input delay of each unit, and `make budget-check` leaves `rst_n` out. In `make pnr-sol_col` the reset reaches its flops through a chain of 34 buffers and meets recovery by 109.6 ps at WC. |
