@@ -438,43 +438,36 @@ Results
 -------
 
 The figures below are verilator_coverage's summary of one ``make coverage``
-run on the RTL (50 runs, 48 passed and the two known failures, every cover
-point hit). Figures are points hit over points.
+run on the RTL of this release (95 runs of both builds, every cover point of
+this plan hit). Figures are points hit over points.
 
 =========== ================= =================
 Unit        Line points       Branch points
 =========== ================= =================
-chan        79/79             126/126
-comb        101/104           121/122
-common      27/27             40/40
-ctrl        38/38             45/46
-demap       113/113           189/190
-mf          45/45             96/98
-seq         96/96             177/178
-solver      97/98             94/94
+chan        97/97             174/174
+comb        108/108           142/142
+common      27/27             38/38
+ctrl        40/40             50/50
+demap       124/124           213/214
+mf          53/53             114/116
+seq         95/95             179/180
+solver      99/100            98/98
 xform       50/50             152/152
-total       646/650 (99.4%)   1040/1046 (99.4%)
+total       693/694 (99.9%)   1160/1164 (99.7%)
 =========== ================= =================
 
-The ten points not reached are listed below with what would reach them.
+The five points not reached are listed below with what would reach them.
 
 ============================== ===============================================
 Point                          Not exercised
 ============================== ===============================================
-``bz_ctrl.v:368``              a write to IRQ_STATUS, which the testbench never
-                               does
 ``bz_mf.v:253``                the first beat of an expected block waiting for
                                a z buffer or context queue room
 ``bz_mf.v:268``                a block skipped by a tag ahead while the context
                                queue is full
-``bz_seq.v:598``               a DFT write for a block in the cycle that its
+``bz_seq.v:606``               a DFT write for a block in the cycle that its
                                reading pass issues its last subcarrier
 ``bz_demap_dim.v:351``         an active user whose B mantissa is zero
 ``bz_sol_func.vh:21``          the upper clamp of the 17-bit squared-magnitude
                                sum
-``bz_comb.v:267``              the lateness timer held at 0xFFFF
-``bz_comb.v:303``              a payload gap counter held at 0xFFFF
-``bz_comb.v:373``              a frame still awaited once the fallback age has
-                               run out
-``bz_comb_dp.v:109``           a combined z value saturating negative
 ============================== ===============================================

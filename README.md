@@ -237,7 +237,7 @@ the scalars of the next pass, against a budget of 10.
 
 | Target | Result |
 |---|---|
-| `make coverage` | Verilator line points 680 of 681 (99.9 %) and branch points 1,114 of 1,118 (99.6 %) over both builds' 95 runs on the final RTL, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit. Of the seven other cover points of the bound checkers, the sequencer checker's `c_three_slots` is not hit in the distributed runs |
+| `make coverage` | Verilator line points 693 of 694 (99.9 %) and branch points 1,160 of 1,164 (99.7 %) over both builds' 95 runs on the final RTL, exclusions with reasons in dv/cov/exclusions.txt, every cover point of the test plan hit. Of the seven other cover points of the bound checkers, the sequencer checker's `c_three_slots` is not hit in the distributed runs |
 | `make formal` | seven SymbiYosys tasks: six full proofs (descriptor queue ordering, the FIFO and the LLR FIFO losing or duplicating nothing, the sequencer's buffer pools, ownership, one-port banks and final-pass order) and a bounded check of the combiner's progress at depth 40 |
 | `make mutants` | 30 deliberate test bugs: 23 killed by their tests, 5 proved equivalent, 2 waived with reasons (dv/mutants/waivers.txt), none surviving |
 
@@ -511,7 +511,7 @@ Closure (RTL):
 
 | Target | Result |
 |---|---|
-| `make coverage-ce` | Verilator line points 735 of 735 and branch points 338 of 338 over the 52 runs of `make test-ce-top` on the final RTL, three exclusions with reasons in dv/cov/ce_exclusions.txt, all 17 cover points hit |
+| `make coverage-ce` | Verilator line points 736 of 736 and branch points 340 of 340 over the 52 runs of `make test-ce-top` on the final RTL, three exclusions with reasons in dv/cov/ce_exclusions.txt, all 17 cover points hit |
 | `make formal-ce` | eight SymbiYosys tasks, all full proofs, unit by unit with the neighbours as constrained free inputs: the descriptor queue and the status FIFO lose, duplicate and reorder nothing, queued descriptors stay within their field limits, no memory has two owner slots, and no one-port bank sees a read and a write in one cycle. Every property also runs as concurrent SVA in the simulator (doc/formal.rst) |
 | `make mutants-estimator` | 30 deliberate test bugs of dv/mutants/ce_mutants.tsv (15 in control logic): 28 killed by their tests, 2 waived with reasons (dv/mutants/ce_waivers.txt) |
 
@@ -681,7 +681,7 @@ Closure (RTL):
 
 | Target | Result |
 |---|---|
-| `make coverage-pc` | Verilator line points 847 of 848 (99.9 %) and branch points 706 of 714 (98.9 %) over the 59 runs of `make test-pc-top` on the final RTL, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
+| `make coverage-pc` | Verilator line points 856 of 857 (99.9 %) and branch points 720 of 728 (98.9 %) over the 59 runs of `make test-pc-top` on the final RTL, five exclusions with reasons in dv/cov/pc_exclusions.txt, all 16 cover points of the test plan hit |
 | `make formal-pc` | nine SymbiYosys tasks, all full proofs: the descriptor queue and status FIFO lose, duplicate and reorder nothing and every dropped entry is counted, the committed limit table never changes during a beta step, a plane pair is allocated only when free and released only by its own slot, tokens carry their pair in slot order, one access per one-port H plane bank and A buffer per cycle, and every record gives its eight output beats with TLAST on beat 8N - 1 and release markers behind the slot's last beat. The loader and antennas proofs run at N = 64 with the datapaths and RAMs as free stand-ins; every property also runs as concurrent SVA in every top-level run (doc/formal.rst) |
 | `make mutants-precoder` | 30 deliberate test bugs of dv/mutants/pc_mutants.tsv (15 in control logic): 26 killed by their tests, 4 proved equivalent by `scripts/mutant_equiv.py` (P12 and P18, reset values overwritten before any read, P12 behind the reset synchronizer; P24, a block index that reaches only release markers; P25, a conjugate select on a diagonal whose imaginary part is 0), none waived, none surviving. P14 left the table when its line was split, and P31 was drawn in its place |
 
